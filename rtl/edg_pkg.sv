@@ -1,0 +1,365 @@
+package edg_pkg;
+
+  // message set
+  localparam int unsigned DATA_W = 512;
+  localparam int unsigned MASK_W = 64;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned TAGS = 256;
+  localparam int unsigned MAX_OUTSTANDING = 128;
+  localparam int unsigned OUTSTANDING_W = 8;
+  localparam int unsigned OPCODE_W = 3;
+  localparam int unsigned RSP_OPCODE_W = 2;
+  localparam int unsigned ERROR_W = 3;
+  localparam int unsigned LOAD_CLASS_W = 2;
+  localparam int unsigned RSP_CREDIT_MAX = 128;
+  localparam int unsigned RSP_CREDIT_W = 8;
+
+  // addresses
+  localparam int unsigned HOST_LINE_W = 36;
+  localparam int unsigned EXTENT_INDEX_W = 12;
+  localparam int unsigned EXTENT_OFFSET_W = 24;
+  localparam int unsigned EXTENTS = 4096;
+  localparam int unsigned POOL_EXTENT_W = 12;
+  localparam int unsigned POOL_LINE_W = 36;
+  localparam int unsigned LINE_OFFSET_W = 6;
+  localparam int unsigned AXI_ADDR_W = POOL_LINE_W + LINE_OFFSET_W;
+  localparam int unsigned CHANNEL_HASH_LOW = 12;
+  localparam int unsigned CHANNEL_HASH_HIGH = 24;
+
+  // sizes of the largest build; smaller builds leave the top entries unused
+  localparam int unsigned MAX_HOSTS = 8;
+  localparam int unsigned HOST_ID_W = 3;
+  localparam int unsigned MAX_CHANNELS = 4;
+  localparam int unsigned CHANNEL_ID_W = 2;
+  localparam int unsigned MAX_TRACKERS = 256;
+  localparam int unsigned TRACKER_ID_W = 8;
+  localparam int unsigned TRACKER_COUNT_W = TRACKER_ID_W + 1;
+  localparam int unsigned REQUESTER_ID_W = 4;
+
+  // host queues, per host and channel
+  localparam int unsigned READ_SHARE = 8;
+  localparam int unsigned WRITE_SHARE = 8;
+  localparam int unsigned HEADER_DEPTH = READ_SHARE + WRITE_SHARE;
+  localparam int unsigned DATA_SLOTS = WRITE_SHARE;
+  localparam int unsigned DATA_SLOT_W = 3;
+  localparam int unsigned CREDIT_W = 4;
+  localparam int unsigned WDATA_W = DATA_W + MASK_W + 1;
+  localparam int unsigned RDATA_W = DATA_W + 1;
+  localparam int unsigned ERROR_QUEUE_DEPTH = MAX_OUTSTANDING;
+  localparam int unsigned STAGING_DEPTH = 2;
+
+  // time, sequence, extents
+  localparam int unsigned TIME_W = 48;
+  localparam int unsigned SEQ_W = 24;
+  localparam int unsigned EPOCH_COUNT_W = 9;
+  localparam int unsigned MAP_WORDS = EXTENTS / 2;
+  localparam int unsigned MAP_WORD_W = 32;
+
+  // qos: rates are lines per cycle in unsigned 4.16 fixed point
+  localparam int unsigned RATE_FRAC_W = 16;
+  localparam int unsigned RATE_W = 20;
+  localparam int unsigned DEPTH_W = 16;
+  localparam int unsigned LEVEL_W = 34;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned INFLIGHT_W = 9;
+  localparam int unsigned TIMEOUT_W = 20;
+
+  // apb
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef enum logic [OPCODE_W-1:0] {
+    OP_RD  = 3'd0,
+    OP_WR  = 3'd1,
+    OP_WRM = 3'd2
+  } opcode_e;
+
+  typedef enum logic [RSP_OPCODE_W-1:0] {
+    RSP_DATA = 2'd0,
+    RSP_CMP  = 2'd1,
+    RSP_ERR  = 2'd2
+  } rsp_opcode_e;
+
+  typedef enum logic [ERROR_W-1:0] {
+    ERR_NONE      = 3'd0,
+    ERR_UNMAPPED  = 3'd1,
+    ERR_NO_RIGHT  = 3'd2,
+    ERR_TRACE     = 3'd3,
+    ERR_SLVERR    = 3'd4,
+    ERR_DECERR    = 3'd5
+  } error_e;
+
+  typedef enum logic [3:0] {
+    FATAL_NONE          = 4'd0,
+    FATAL_CREDIT        = 4'd1,
+    FATAL_OPCODE        = 4'd2,
+    FATAL_TAG_BUSY      = 4'd3,
+    FATAL_OUTSTANDING   = 4'd4,
+    FATAL_RSP_CREDIT    = 4'd5,
+    FATAL_LINK_DOWN     = 4'd6,
+    FATAL_RSP_TIMEOUT   = 4'd7
+  } fatal_e;
+
+  typedef enum logic [LOAD_CLASS_W-1:0] {
+    LOAD_BELOW_MIN   = 2'd0,
+    LOAD_BETWEEN     = 2'd1,
+    LOAD_CAPPED      = 2'd2,
+    LOAD_BACKPRESSED = 2'd3
+  } load_class_e;
+
+  typedef enum logic [1:0] {
+    EXT_CMD_NONE    = 2'd0,
+    EXT_CMD_ADD     = 2'd1,
+    EXT_CMD_RELEASE = 2'd2
+  } extent_cmd_e;
+
+  typedef enum logic [2:0] {
+    EXT_STATUS_OK        = 3'd0,
+    EXT_STATUS_BUSY_MAP  = 3'd1,
+    EXT_STATUS_TRACE     = 3'd2,
+    EXT_STATUS_NOT_VALID = 3'd3,
+    EXT_STATUS_NO_OWNER  = 3'd4,
+    EXT_STATUS_NOT_READY = 3'd5
+  } extent_status_e;
+
+  // axi constants
+  localparam logic [7:0] AXI_LEN_SINGLE = 8'd0;
+  localparam logic [2:0] AXI_SIZE_LINE = 3'd6;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // extent map entry, two to a map word
+  typedef struct packed {
+    logic                     valid;
+    logic                     read;
+    logic                     write;
+    logic [POOL_EXTENT_W-1:0] pool_extent;
+  } extent_entry_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [EXTENT_INDEX_W-1:0] index;
+  } extent_lookup_t;
+
+  // returned two cycles after its lookup
+  typedef struct packed {
+    extent_entry_t entry;
+    logic          epoch;
+  } extent_result_t;
+
+  typedef struct packed {
+    logic valid;
+    logic epoch;
+  } epoch_event_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [HOST_ID_W-1:0] host;
+    logic                 epoch;
+  } epoch_done_t;
+
+  typedef struct packed {
+    extent_cmd_e               cmd;
+    logic [MAX_HOSTS-1:0]      owners;
+    logic [EXTENT_INDEX_W-1:0] index;
+    logic [POOL_EXTENT_W-1:0]  pool_extent;
+    logic                      read;
+    logic                      write;
+  } extent_command_t;
+
+  typedef struct packed {
+    logic           busy;
+    logic           done;
+    extent_status_e status;
+  } extent_state_t;
+
+  // channel queue header
+  typedef struct packed {
+    opcode_e                opcode;
+    logic [TAG_W-1:0]       tag;
+    logic [POOL_LINE_W-1:0] line;
+    logic [TIME_W-1:0]      arrival;
+    logic [DATA_SLOT_W-1:0] slot;
+    logic                   epoch;
+  } header_t;
+
+  typedef struct packed {
+    logic    valid;
+    logic    more;
+    header_t header;
+  } queue_head_t;
+
+  // commit point, one per channel and cycle
+  typedef struct packed {
+    logic                      valid;
+    logic [REQUESTER_ID_W-1:0] requester;
+    header_t                   header;
+    logic [SEQ_W-1:0]          seq;
+    logic                      first_class;
+    logic [TRACKER_ID_W-1:0]   entry;
+  } grant_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [TRACKER_ID_W-1:0] entry;
+    logic [POOL_LINE_W-1:0] line;
+  } issue_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [TRACKER_ID_W-1:0] entry;
+  } complete_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [HOST_ID_W-1:0]   host;
+    logic [DATA_SLOT_W-1:0] slot;
+  } wdata_read_t;
+
+  typedef struct packed {
+    logic              poison;
+    logic [MASK_W-1:0] mask;
+    logic [DATA_W-1:0] data;
+  } wdata_t;
+
+  typedef struct packed {
+    logic              poison;
+    logic [DATA_W-1:0] data;
+  } rdata_t;
+
+  // response toward a host port
+  typedef struct packed {
+    logic              valid;
+    rsp_opcode_e       opcode;
+    logic [TAG_W-1:0]  tag;
+    error_e            error;
+    logic              poison;
+    logic [DATA_W-1:0] data;
+  } response_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+    error_e           error;
+  } error_response_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+  } tag_release_t;
+
+  // shadowed configuration, per host
+  typedef struct packed {
+    logic [WEIGHT_W-1:0]                  weight;
+    logic [RATE_W-1:0]                    max_rate;
+    logic [DEPTH_W-1:0]                   max_depth;
+    logic [MAX_CHANNELS-1:0][RATE_W-1:0]  min_rate;
+    logic [DEPTH_W-1:0]                   min_depth;
+    logic [TRACKER_COUNT_W-1:0]           tracker_reserve;
+    logic [TRACKER_COUNT_W-1:0]           tracker_cap;
+    logic [CREDIT_W-1:0]                  read_credits;
+    logic [CREDIT_W-1:0]                  write_credits;
+  } host_config_t;
+
+  typedef struct packed {
+    host_config_t [MAX_HOSTS-1:0] host;
+    logic [INFLIGHT_W-1:0]        inflight_limit;
+    logic [TIMEOUT_W-1:0]         rsp_timeout;
+    logic [POOL_EXTENT_W-1:0]     trace_base;
+  } config_t;
+
+  // status and events toward the registers
+  typedef struct packed {
+    logic                     fatal;
+    fatal_e                   cause;
+    logic                     active;
+    logic [OUTSTANDING_W:0]   outstanding;
+  } host_state_t;
+
+  typedef struct packed {
+    logic   request;
+    logic   response;
+    logic   error;
+    error_e error_code;
+    logic [TAG_W-1:0] error_tag;
+  } host_event_t;
+
+  typedef struct packed {
+    logic grant;
+    logic read_beat;
+    logic write_beat;
+    logic mem_error;
+    logic poison;
+  } channel_event_t;
+
+  // channel selection: low bits of the pool line XOR two higher fields
+  function automatic logic [CHANNEL_ID_W-1:0] channel_of(
+      input logic [POOL_LINE_W-1:0] pool_line, input int unsigned channel_bits);
+    logic [CHANNEL_ID_W-1:0] channel;
+    channel = '0;
+    for (int unsigned b = 0; b < channel_bits; b++) begin
+      channel[b] = pool_line[b] ^ pool_line[CHANNEL_HASH_LOW+b] ^ pool_line[CHANNEL_HASH_HIGH+b];
+    end
+    return channel;
+  endfunction
+
+  function automatic logic [POOL_LINE_W-1:0] channel_line_of(
+      input logic [POOL_LINE_W-1:0] pool_line, input int unsigned channel_bits);
+    return pool_line >> channel_bits;
+  endfunction
+
+  // register map, byte offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_INFLIGHT_LIMIT = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_RSP_TIMEOUT = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_BASE = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_TIME_LO = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_TIME_HI = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_OWNERS = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_ENTRY = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_CMD = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_STATUS = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_STRIDE = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_BASE = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_STRIDE = 16'h0020;
+
+  // offsets inside a host block
+  localparam logic [APB_ADDR_W-1:0] HREG_CTRL = 16'h00;
+  localparam logic [APB_ADDR_W-1:0] HREG_WEIGHT = 16'h04;
+  localparam logic [APB_ADDR_W-1:0] HREG_MAX_RATE = 16'h08;
+  localparam logic [APB_ADDR_W-1:0] HREG_MAX_DEPTH = 16'h0C;
+  localparam logic [APB_ADDR_W-1:0] HREG_MIN_DEPTH = 16'h10;
+  localparam logic [APB_ADDR_W-1:0] HREG_TRACKER = 16'h14;
+  localparam logic [APB_ADDR_W-1:0] HREG_CREDITS = 16'h18;
+  localparam logic [APB_ADDR_W-1:0] HREG_STATUS = 16'h1C;
+  localparam logic [APB_ADDR_W-1:0] HREG_MIN_RATE = 16'h20;
+  localparam logic [APB_ADDR_W-1:0] HREG_ERR_LOG = 16'h30;
+  localparam logic [APB_ADDR_W-1:0] HREG_REQ_COUNT = 16'h34;
+  localparam logic [APB_ADDR_W-1:0] HREG_RSP_COUNT = 16'h38;
+  localparam logic [APB_ADDR_W-1:0] HREG_ERR_COUNT = 16'h3C;
+
+  // offsets inside a channel block
+  localparam logic [APB_ADDR_W-1:0] CREG_GRANTS = 16'h00;
+  localparam logic [APB_ADDR_W-1:0] CREG_READS = 16'h04;
+  localparam logic [APB_ADDR_W-1:0] CREG_WRITES = 16'h08;
+  localparam logic [APB_ADDR_W-1:0] CREG_MEM_ERRORS = 16'h0C;
+  localparam logic [APB_ADDR_W-1:0] CREG_POISON = 16'h10;
+
+  localparam logic [31:0] ID_VALUE = 32'h4544_4731;
+
+  // interrupt bits
+  localparam int unsigned IRQ_EXTENT_DONE = 0;
+  localparam int unsigned IRQ_HOST_FATAL = 1;
+  localparam int unsigned IRQ_INIT_DONE = 2;
+  localparam int unsigned IRQ_MEM_ERROR = 3;
+  localparam int unsigned IRQ_W = 4;
+
+endpackage
