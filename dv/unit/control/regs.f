@@ -1,0 +1,1 @@
+dv/unit/control/tb_regs.sv
