@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*/edg_pkg.sv"
 // the synchronizer's last stage is the reset of the whole block, so it is both data and reset
 lint_off -rule SYNCASYNCNET -file "*/edg_reset_sync.sv"
+// bound checkers sample the block reset in their disable conditions as well as in clocked code
+lint_off -rule SYNCASYNCNET -file "*/checkers/*"

@@ -1,0 +1,1 @@
+dv/unit/ingress/tb_edg_ingress.sv

@@ -1,0 +1,986 @@
+module tb_edg_ingress
+  import edg_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned HOST_ID = 2
+);
+
+  localparam int unsigned CHANNEL_BITS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 0;
+  localparam int unsigned HOST_EXTENTS = 16;
+  localparam logic [POOL_EXTENT_W-1:0] TRACE_BASE = 12'hF00;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  typedef struct {
+    logic [OPCODE_W-1:0]    opcode;
+    logic [TAG_W-1:0]       tag;
+    logic [HOST_LINE_W-1:0] line;
+    logic [MASK_W-1:0]      mask;
+    logic [DATA_W-1:0]      data;
+    logic                   poison;
+    logic [TIME_W-1:0]      arrival;
+    longint unsigned        i0_cycle;
+  } request_t;
+
+  typedef struct {
+    request_t                request;
+    error_e                  error;
+    logic [CHANNEL_ID_W-1:0] channel;
+    logic [POOL_LINE_W-1:0]  channel_line;
+    logic                    epoch;
+  } expect_t;
+
+  typedef struct {
+    longint unsigned        due;
+    logic [DATA_SLOT_W-1:0] slot;
+    expect_t                item;
+  } wdata_job_t;
+
+  typedef struct {
+    longint unsigned  due;
+    logic [TAG_W-1:0] tag;
+  } release_job_t;
+
+  logic                                clk;
+  logic                                rst_n;
+  logic                                host_pool_req_valid_i;
+  logic            [     OPCODE_W-1:0] host_pool_req_opcode_i;
+  logic            [        TAG_W-1:0] host_pool_req_tag_i;
+  logic            [  HOST_LINE_W-1:0] host_pool_req_line_i;
+  logic            [       MASK_W-1:0] host_pool_req_mask_i;
+  logic            [       DATA_W-1:0] host_pool_req_data_i;
+  logic                                host_pool_req_poison_i;
+  logic                                pool_host_read_credit_o;
+  logic                                pool_host_write_credit_o;
+  logic                                host_pool_link_up_i;
+  logic                                pool_host_active_o;
+  host_config_t                        regs_ingress_config_i;
+  logic            [POOL_EXTENT_W-1:0] regs_ingress_trace_base_i;
+  logic                                regs_ingress_restart_i;
+  logic            [       TIME_W-1:0] regs_ingress_time_i;
+  extent_lookup_t                      ingress_extent_lookup_o;
+  extent_result_t                      extent_ingress_result_i;
+  epoch_event_t                        ingress_extent_drop_o;
+  logic                                extent_ingress_write_pending_i;
+  logic                                extent_ingress_stall_i;
+  logic                                ingress_extent_idle_o;
+  logic                                extent_ingress_init_done_i;
+  queue_head_t     [ NUM_CHANNELS-1:0] ingress_arbiter_head_o;
+  logic            [ NUM_CHANNELS-1:0] arbiter_ingress_pop_i;
+  wdata_read_t     [ NUM_CHANNELS-1:0] tracker_ingress_wdata_read_i;
+  wdata_t          [ NUM_CHANNELS-1:0] ingress_tracker_wdata_o;
+  error_response_t                     ingress_response_error_o;
+  logic                                response_ingress_error_pop_i;
+  tag_release_t                        response_ingress_release_i;
+  logic                                response_ingress_credit_overflow_i;
+  logic                                response_ingress_timeout_i;
+  logic                                ingress_fatal_o;
+  logic                                ingress_qos_backpressed_o;
+  host_state_t                         ingress_regs_state_o;
+  logic                                ingress_regs_request_o;
+
+  edg_ingress #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .HOST_ID     (HOST_ID)
+  ) dut (
+      .clk                               (clk),
+      .rst_n                             (rst_n),
+      .host_pool_req_valid_i             (host_pool_req_valid_i),
+      .host_pool_req_opcode_i            (host_pool_req_opcode_i),
+      .host_pool_req_tag_i               (host_pool_req_tag_i),
+      .host_pool_req_line_i              (host_pool_req_line_i),
+      .host_pool_req_mask_i              (host_pool_req_mask_i),
+      .host_pool_req_data_i              (host_pool_req_data_i),
+      .host_pool_req_poison_i            (host_pool_req_poison_i),
+      .pool_host_read_credit_o           (pool_host_read_credit_o),
+      .pool_host_write_credit_o          (pool_host_write_credit_o),
+      .host_pool_link_up_i               (host_pool_link_up_i),
+      .pool_host_active_o                (pool_host_active_o),
+      .regs_ingress_config_i             (regs_ingress_config_i),
+      .regs_ingress_trace_base_i         (regs_ingress_trace_base_i),
+      .regs_ingress_restart_i            (regs_ingress_restart_i),
+      .regs_ingress_time_i               (regs_ingress_time_i),
+      .ingress_extent_lookup_o           (ingress_extent_lookup_o),
+      .extent_ingress_result_i           (extent_ingress_result_i),
+      .ingress_extent_drop_o             (ingress_extent_drop_o),
+      .extent_ingress_write_pending_i    (extent_ingress_write_pending_i),
+      .extent_ingress_stall_i            (extent_ingress_stall_i),
+      .ingress_extent_idle_o             (ingress_extent_idle_o),
+      .extent_ingress_init_done_i        (extent_ingress_init_done_i),
+      .ingress_arbiter_head_o            (ingress_arbiter_head_o),
+      .arbiter_ingress_pop_i             (arbiter_ingress_pop_i),
+      .tracker_ingress_wdata_read_i      (tracker_ingress_wdata_read_i),
+      .ingress_tracker_wdata_o           (ingress_tracker_wdata_o),
+      .ingress_response_error_o          (ingress_response_error_o),
+      .response_ingress_error_pop_i      (response_ingress_error_pop_i),
+      .response_ingress_release_i        (response_ingress_release_i),
+      .response_ingress_credit_overflow_i(response_ingress_credit_overflow_i),
+      .response_ingress_timeout_i        (response_ingress_timeout_i),
+      .ingress_fatal_o                   (ingress_fatal_o),
+      .ingress_qos_backpressed_o         (ingress_qos_backpressed_o),
+      .ingress_regs_state_o              (ingress_regs_state_o),
+      .ingress_regs_request_o            (ingress_regs_request_o)
+  );
+
+  // clock, time base
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  longint unsigned now;
+  always @(posedge clk) now <= now + 1;
+  assign regs_ingress_time_i = TIME_W'(now);
+
+  int unsigned errors;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("t=%0d %s", now, message);
+  endfunction
+
+  // reference decode, written from the address rules
+  function automatic logic [CHANNEL_ID_W-1:0] ref_channel(input logic [POOL_LINE_W-1:0] line);
+    logic [CHANNEL_ID_W-1:0] channel;
+    channel = '0;
+    for (int unsigned b = 0; b < CHANNEL_BITS; b++) begin
+      channel[b] = line[b] ^ line[12+b] ^ line[24+b];
+    end
+    return channel;
+  endfunction
+
+  // extent map of this host
+  extent_entry_t                       map_q               [     EXTENTS];
+  logic            [POOL_EXTENT_W-1:0] trace_base;
+  logic                                epoch_q;
+
+  // knobs
+  int unsigned                         send_percent;
+  int unsigned                         pop_percent;
+  int unsigned                         error_pop_percent;
+  int unsigned                         release_delay_max;
+  int unsigned                         wdata_delay_max;
+  int unsigned                         map_write_percent;
+  int unsigned                         spare_stall_percent;
+  int unsigned                         read_percent;
+  int unsigned                         channel_focus;
+  bit                                  focus_one_channel;
+  bit                                  clean_map;
+  bit                                  hold_releases;
+  bit                                  host_ignore_credits;
+  bit                                  host_unlimited;
+  bit                                  host_enable;
+  int                                  force_opcode;
+  int                                  force_tag;
+
+  // host model
+  int unsigned                         host_read_credits;
+  int unsigned                         host_write_credits;
+  bit                                  host_tag_busy       [        TAGS];
+  int unsigned                         host_outstanding;
+  longint unsigned                     host_sent;
+  longint unsigned                     host_sent_reads;
+  request_t                            sent_q              [           $];
+  longint unsigned                     last_read_pulse;
+  longint unsigned                     cause_cycle;
+  request_t                            offender;
+  bit                                  offender_valid;
+
+  // scoreboard
+  expect_t                             channel_expect_q    [NUM_CHANNELS] [$];
+  expect_t                             error_expect_q      [           $];
+  logic                                drop_expect_q       [           $];
+  wdata_job_t                          wdata_jobs_q        [NUM_CHANNELS] [$];
+  wdata_job_t                          wdata_check_q       [NUM_CHANNELS] [$];
+  release_job_t                        release_q           [           $];
+  longint unsigned                     popped;
+  longint unsigned                     errors_seen;
+  longint unsigned                     wdata_checked;
+  longint unsigned                     credit_pulses;
+  longint unsigned                     max_pending_wait;
+  longint unsigned                     pending_wait;
+  longint unsigned                     map_writes;
+  longint unsigned                     held_stalls;
+
+  function automatic logic [HOST_LINE_W-1:0] random_line();
+    logic [HOST_LINE_W-1:0] line;
+    line = {$urandom, $urandom};
+    line[HOST_LINE_W-1-:EXTENT_INDEX_W] = EXTENT_INDEX_W'($urandom_range(HOST_EXTENTS - 1));
+    if (focus_one_channel) begin
+      // keep every request on one channel: pool line bits 1:0 follow from the offset
+      line[1:0]   = '0;
+      line[13:12] = '0;
+    end
+    return line;
+  endfunction
+
+  function automatic extent_entry_t random_entry();
+    extent_entry_t entry;
+    int unsigned   roll;
+    roll        = $urandom_range(99);
+    entry.valid = roll >= 10;
+    entry.read  = roll < 90 || roll >= 95;
+    entry.write = roll < 85 || roll >= 90;
+    case (roll % 8)
+      3: entry.pool_extent = TRACE_BASE + POOL_EXTENT_W'($urandom_range(255));
+      4: entry.pool_extent = TRACE_BASE;
+      5: entry.pool_extent = TRACE_BASE - 1'b1;
+      default: entry.pool_extent = POOL_EXTENT_W'($urandom_range(12'hEFF));
+    endcase
+    if (clean_map || focus_one_channel) begin
+      entry.valid       = 1'b1;
+      entry.read        = 1'b1;
+      entry.write       = 1'b1;
+      entry.pool_extent = POOL_EXTENT_W'($urandom_range(12'hEFF));
+      if (focus_one_channel) entry.pool_extent[1:0] = '0;
+    end
+    return entry;
+  endfunction
+
+  task automatic map_randomize();
+    for (int unsigned index = 0; index < EXTENTS; index++) begin
+      map_q[index] = '0;
+    end
+    for (int unsigned index = 0; index < HOST_EXTENTS; index++) begin
+      map_q[index] = random_entry();
+    end
+  endtask
+
+  // host driver
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_pool_req_valid_i <= 1'b0;
+      host_read_credits  = 0;
+      host_write_credits = 0;
+    end else begin
+      host_read_credits += pool_host_read_credit_o;
+      host_write_credits += pool_host_write_credit_o;
+      credit_pulses += pool_host_read_credit_o + pool_host_write_credit_o;
+      if (pool_host_read_credit_o) last_read_pulse = now;
+      if (!pool_host_active_o) begin
+        host_read_credits  = 0;
+        host_write_credits = 0;
+      end
+      host_pool_req_valid_i <= 1'b0;
+      host_pool_req_opcode_i <= 3'($urandom);
+      host_pool_req_tag_i <= 8'($urandom);
+      host_pool_req_line_i <= {$urandom, $urandom};
+      host_pool_req_data_i <= {16{$urandom}};
+      if (host_enable && pool_host_active_o && ($urandom_range(99) < send_percent)) begin
+        request_t request;
+        bit read;
+        bit ok;
+        read = $urandom_range(99) < read_percent;
+        request.opcode = read ? OP_RD : (($urandom_range(1) == 0) ? OP_WR : OP_WRM);
+        if (force_opcode >= 0) request.opcode = OPCODE_W'(force_opcode);
+        ok = host_ignore_credits || (request.opcode == OP_RD && host_read_credits > 0) ||
+            (request.opcode != OP_RD && host_write_credits > 0);
+        ok = ok && (host_unlimited || host_outstanding < MAX_OUTSTANDING);
+        if (force_tag >= 0) begin
+          request.tag = TAG_W'(force_tag);
+        end else begin
+          request.tag = TAG_W'($urandom);
+          for (int unsigned step = 0; step < TAGS && host_tag_busy[request.tag]; step++) begin
+            request.tag++;
+          end
+          ok = ok && !host_tag_busy[request.tag];
+        end
+        if (ok) begin
+          request.line = random_line();
+          request.data = {16{$urandom}};
+          request.mask = {$urandom, $urandom};
+          request.poison = $urandom_range(7) == 0;
+          request.arrival = TIME_W'(now + 2);
+          request.i0_cycle = now + 1;
+          host_pool_req_valid_i <= 1'b1;
+          host_pool_req_opcode_i <= request.opcode;
+          host_pool_req_tag_i <= request.tag;
+          host_pool_req_line_i <= request.line;
+          host_pool_req_mask_i <= request.mask;
+          host_pool_req_data_i <= request.data;
+          host_pool_req_poison_i <= request.poison;
+          if ((request.opcode == OP_RD && host_read_credits == 0) ||
+              (request.opcode != OP_RD && host_write_credits == 0) ||
+              request.opcode > OP_WRM || host_tag_busy[request.tag] ||
+              host_outstanding >= MAX_OUTSTANDING) begin
+            // the offending message is discarded and the host stops behind it
+            offender       = request;
+            offender_valid = 1'b1;
+            host_enable    = 1'b0;
+          end else begin
+            host_tag_busy[request.tag] = 1'b1;
+            host_outstanding++;
+            sent_q.push_back(request);
+          end
+          if (request.opcode == OP_RD && host_read_credits > 0) host_read_credits--;
+          if (request.opcode != OP_RD && host_write_credits > 0) host_write_credits--;
+          host_sent++;
+          if (request.opcode == OP_RD) host_sent_reads++;
+        end
+      end
+    end
+  end
+
+  // extent table model: a lookup returns the entry two cycles later
+  logic           lookup_valid_q  [2];
+  extent_result_t lookup_result_q [2];
+  logic           pending_q;
+  int unsigned    pending_index_q;
+  extent_entry_t  pending_entry_q;
+  bit             pending_flip_q;
+
+  assign extent_ingress_write_pending_i = pending_q;
+  // a map write takes the port once the skid is empty, a spare stall holds an occupied skid
+  // in a cycle with nothing in capture
+  logic map_write;
+  logic spare_stall_q;
+  logic request_in_capture_q;
+
+  assign map_write = pending_q && ingress_extent_idle_o;
+  assign extent_ingress_stall_i = map_write ||
+      (spare_stall_q && !ingress_extent_idle_o && !request_in_capture_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_stall_q <= 1'b0;
+      request_in_capture_q <= 1'b0;
+    end else begin
+      spare_stall_q <= spare_stall_percent != 0 && $urandom_range(99) < spare_stall_percent;
+      request_in_capture_q <= host_pool_req_valid_i;
+      if (extent_ingress_stall_i && !ingress_extent_idle_o) held_stalls++;
+    end
+  end
+
+  always_comb begin
+    extent_ingress_result_i = lookup_valid_q[1] ? lookup_result_q[1] : extent_result_t'($urandom);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q[0] <= 1'b0;
+      lookup_valid_q[1] <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      lookup_valid_q[1]  <= lookup_valid_q[0];
+      lookup_result_q[1] <= lookup_result_q[0];
+      lookup_valid_q[0]  <= ingress_extent_lookup_o.valid;
+      if (ingress_extent_lookup_o.valid) begin
+        lookup_result_q[0].entry <= map_q[ingress_extent_lookup_o.index];
+        lookup_result_q[0].epoch <= epoch_q;
+        if (sent_q.size() == 0) begin
+          fail($sformatf(
+               "lookup without an accepted request, index %0h fatal %0b cause %0d offender %0b tag %0h",
+               ingress_extent_lookup_o.index,
+               ingress_fatal_o,
+               ingress_regs_state_o.cause,
+               offender_valid,
+               offender.tag
+               ));
+        end else begin
+          request_t request;
+          expect_t item;
+          extent_entry_t entry;
+          logic [POOL_LINE_W-1:0] pool_line;
+          request = sent_q.pop_front();
+          if (ingress_extent_lookup_o.index != request.line[HOST_LINE_W-1-:EXTENT_INDEX_W]) begin
+            fail($sformatf(
+                 "lookup index %0h, expected %0h",
+                 ingress_extent_lookup_o.index,
+                 request.line[HOST_LINE_W-1-:EXTENT_INDEX_W]
+                 ));
+          end
+          entry = map_q[ingress_extent_lookup_o.index];
+          pool_line = {entry.pool_extent, request.line[EXTENT_OFFSET_W-1:0]};
+          item.request = request;
+          item.epoch = epoch_q;
+          item.channel = ref_channel(pool_line);
+          item.channel_line = pool_line >> CHANNEL_BITS;
+          if (!entry.valid) item.error = ERR_UNMAPPED;
+          else if (request.opcode == OP_RD ? !entry.read : !entry.write) item.error = ERR_NO_RIGHT;
+          else if (trace_base != 0 && entry.pool_extent >= trace_base) item.error = ERR_TRACE;
+          else item.error = ERR_NONE;
+          if (item.error == ERR_NONE) begin
+            channel_expect_q[item.channel].push_back(item);
+          end else begin
+            error_expect_q.push_back(item);
+            drop_expect_q.push_back(epoch_q);
+          end
+        end
+      end
+      if (ingress_extent_lookup_o.valid && extent_ingress_stall_i) begin
+        fail("lookup in a stall cycle");
+      end
+      // map write: waits for an empty skid, then takes the ram port for one cycle
+      if (pending_q) pending_wait++;
+      if (map_write) begin
+        map_q[pending_index_q] <= pending_entry_q;
+        if (pending_flip_q) epoch_q <= !epoch_q;
+        pending_q <= 1'b0;
+        map_writes++;
+        if (pending_wait > max_pending_wait) max_pending_wait = pending_wait;
+      end else if (!pending_q && map_write_percent != 0 && $urandom_range(
+              999
+          ) < map_write_percent) begin
+        pending_q       <= 1'b1;
+        pending_index_q <= $urandom_range(HOST_EXTENTS - 1);
+        pending_entry_q <= random_entry();
+        pending_flip_q  <= $urandom_range(1);
+        pending_wait = 0;
+      end
+    end
+  end
+
+  // drop reports
+  always @(posedge clk) begin
+    if (rst_n && ingress_extent_drop_o.valid) begin
+      if (drop_expect_q.size() == 0) fail("unexpected drop report");
+      else if (drop_expect_q.pop_front() != ingress_extent_drop_o.epoch) fail("drop epoch");
+    end
+  end
+
+  // arbiter model, checks each popped header against the reference decode
+  logic [NUM_CHANNELS-1:0] pop_q;
+  logic [NUM_CHANNELS-1:0] pick_q;
+  logic [NUM_CHANNELS-1:0] head_valid;
+  bit                      pop_immediate;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_head
+    assign head_valid[c] = ingress_arbiter_head_o[c].valid;
+  end
+
+  // the real arbiter pops in the cycle it sees the head, the registered mode lags one cycle
+  assign arbiter_ingress_pop_i = pop_immediate ? (head_valid & pick_q) : pop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q  <= '0;
+      pick_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (arbiter_ingress_pop_i[c]) begin
+          header_t header;
+          header = ingress_arbiter_head_o[c].header;
+          if (!ingress_arbiter_head_o[c].valid) begin
+            fail($sformatf("pop of empty channel %0d", c));
+          end else if (channel_expect_q[c].size() == 0) begin
+            fail($sformatf("unexpected header on channel %0d tag %0h", c, header.tag));
+          end else begin
+            expect_t item;
+            item = channel_expect_q[c].pop_front();
+            if (header.opcode != item.request.opcode || header.tag != item.request.tag ||
+                header.line != item.channel_line || header.arrival != item.request.arrival ||
+                header.epoch != item.epoch) begin
+              fail($sformatf(
+                   "channel %0d header op %0d tag %0h line %0h arrival %0d epoch %0d, expected op %0d tag %0h line %0h arrival %0d epoch %0d",
+                   c,
+                   header.opcode,
+                   header.tag,
+                   header.line,
+                   header.arrival,
+                   header.epoch,
+                   item.request.opcode,
+                   item.request.tag,
+                   item.channel_line,
+                   item.request.arrival,
+                   item.epoch
+                   ));
+            end
+            popped++;
+            if (header.opcode == OP_RD) begin
+              release_q.push_back('{now + $urandom_range(release_delay_max), header.tag});
+            end else begin
+              wdata_jobs_q[c].push_back('{now + $urandom_range(wdata_delay_max), header.slot, item
+                                        });
+            end
+          end
+        end
+      end
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        bit present;
+        // after a pop the next entry is there only if more was set
+        present = arbiter_ingress_pop_i[c] ? ingress_arbiter_head_o[c].more :
+            ingress_arbiter_head_o[c].valid;
+        pop_q[c]  <= present && ($urandom_range(99) < pop_percent);
+        pick_q[c] <= $urandom_range(99) < pop_percent;
+      end
+    end
+  end
+
+  // tracker model: reads the write data of popped writes, checks it two cycles later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_ingress_wdata_read_i <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        wdata_read_t read;
+        read = '0;
+        read.host = HOST_ID_W'($urandom);
+        read.slot = DATA_SLOT_W'($urandom);
+        if (wdata_check_q[c].size() != 0 && wdata_check_q[c][0].due == now) begin
+          wdata_job_t job;
+          wdata_t expected;
+          job = wdata_check_q[c].pop_front();
+          expected.data = job.item.request.data;
+          expected.mask = (job.item.request.opcode == OP_WRM) ? job.item.request.mask : '1;
+          expected.poison = job.item.request.poison;
+          if (ingress_tracker_wdata_o[c] !== expected) begin
+            fail($sformatf("write data of tag %0h on channel %0d", job.item.request.tag, c));
+          end
+          wdata_checked++;
+          release_q.push_back('{now + $urandom_range(release_delay_max), job.item.request.tag});
+        end
+        if (wdata_jobs_q[c].size() != 0 && wdata_jobs_q[c][0].due <= now) begin
+          wdata_job_t job;
+          job = wdata_jobs_q[c].pop_front();
+          read.valid = 1'b1;
+          read.host = HOST_ID_W'(HOST_ID);
+          read.slot = job.slot;
+          job.due = now + 3;
+          wdata_check_q[c].push_back(job);
+        end else if ($urandom_range(3) == 0) begin
+          // a read for another host must leave this host's banks alone
+          read.valid = 1'b1;
+          read.host  = HOST_ID_W'(HOST_ID + 1);
+        end
+        tracker_ingress_wdata_read_i[c] <= read;
+      end
+    end
+  end
+
+  // response model: pops the error queue and releases tags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_ingress_error_pop_i <= 1'b0;
+      response_ingress_release_i   <= '0;
+    end else begin
+      if (response_ingress_error_pop_i) begin
+        if (!ingress_response_error_o.valid) begin
+          fail("pop of an empty error queue");
+        end else if (error_expect_q.size() == 0) begin
+          fail("unexpected error response");
+        end else begin
+          expect_t item;
+          item = error_expect_q.pop_front();
+          if (ingress_response_error_o.tag != item.request.tag ||
+              ingress_response_error_o.error != item.error) begin
+            fail($sformatf(
+                 "error tag %0h code %0d, expected tag %0h code %0d",
+                 ingress_response_error_o.tag,
+                 ingress_response_error_o.error,
+                 item.request.tag,
+                 item.error
+                 ));
+          end
+          errors_seen++;
+          release_q.push_back('{now + $urandom_range(release_delay_max), item.request.tag});
+        end
+      end
+      response_ingress_error_pop_i <= ingress_response_error_o.valid &&
+          !response_ingress_error_pop_i && ($urandom_range(
+          99
+      ) < error_pop_percent);
+      response_ingress_release_i <= '0;
+      if (response_ingress_release_i.valid) begin
+        host_tag_busy[response_ingress_release_i.tag] = 1'b0;
+        host_outstanding--;
+      end
+      if (!hold_releases && release_q.size() != 0 && release_q[0].due <= now) begin
+        release_job_t job;
+        job = release_q.pop_front();
+        response_ingress_release_i.valid <= 1'b1;
+        response_ingress_release_i.tag   <= job.tag;
+      end
+    end
+  end
+
+  // helpers
+  function automatic bit any_head();
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (ingress_arbiter_head_o[c].valid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_drained(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while ((ingress_regs_state_o.outstanding != 0 || release_q.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("requests did not drain");
+  endtask
+
+  task automatic set_defaults();
+    send_percent        = 70;
+    pop_percent         = 60;
+    error_pop_percent   = 50;
+    release_delay_max   = 20;
+    wdata_delay_max     = 8;
+    map_write_percent   = 0;
+    spare_stall_percent = 0;
+    read_percent        = 50;
+    focus_one_channel   = 1'b0;
+    pop_immediate       = 1'b0;
+    clean_map           = 1'b0;
+    hold_releases       = 1'b0;
+    host_ignore_credits = 1'b0;
+    host_unlimited      = 1'b0;
+    host_enable         = 1'b0;
+    force_opcode        = -1;
+    force_tag           = -1;
+  endtask
+
+  task automatic check_empty(input string phase);
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (channel_expect_q[c].size() != 0) fail($sformatf("%s: channel %0d not drained", phase, c));
+      if (ingress_arbiter_head_o[c].valid) fail($sformatf("%s: head %0d still valid", phase, c));
+    end
+    if (error_expect_q.size() != 0) fail($sformatf("%s: errors not drained", phase));
+    if (sent_q.size() != 0) fail($sformatf("%s: accepted requests never looked up", phase));
+  endtask
+
+  // a fatal cause, then drain, a refused and an accepted restart
+  task automatic expect_fatal(input fatal_e cause, input string phase);
+    int unsigned waited;
+    waited = 0;
+    while (!ingress_fatal_o && waited < 300) begin
+      @(posedge clk);
+      waited++;
+    end
+    host_enable = 1'b0;
+    if (!ingress_fatal_o) begin
+      fail($sformatf("%s: port did not go fatal", phase));
+      return;
+    end
+    if (ingress_regs_state_o.cause != cause) begin
+      fail($sformatf("%s: cause %0d, expected %0d", phase, ingress_regs_state_o.cause, cause));
+    end
+    pop_percent = 60;
+    // messages on the port from the fatal cycle on are discarded
+    for (int index = sent_q.size() - 1; index >= 0; index--) begin
+      if (sent_q[index].i0_cycle >= cause_cycle) begin
+        host_tag_busy[sent_q[index].tag] = 1'b0;
+        host_outstanding--;
+        sent_q.delete(index);
+      end
+    end
+    cause_cycle = '1;
+    cycles(1);
+    if (pool_host_active_o) fail($sformatf("%s: active while fatal", phase));
+    // a later cause never replaces the first
+    response_ingress_timeout_i <= 1'b1;
+    cycles(1);
+    response_ingress_timeout_i <= 1'b0;
+    cycles(2);
+    if (ingress_regs_state_o.cause != cause) fail($sformatf("%s: cause replaced", phase));
+    credit_pulses = 0;
+    // restart while requests are outstanding is ignored
+    hold_releases = 1'b1;
+    cycles(30);
+    if (ingress_regs_state_o.outstanding != 0) begin
+      regs_ingress_restart_i <= 1'b1;
+      cycles(1);
+      regs_ingress_restart_i <= 1'b0;
+      cycles(2);
+      if (!ingress_fatal_o) fail($sformatf("%s: restart taken with requests outstanding", phase));
+    end
+    hold_releases = 1'b0;
+    wait_drained(5000);
+    check_empty(phase);
+    if (credit_pulses != 0) fail($sformatf("%s: credits returned while fatal", phase));
+    regs_ingress_restart_i <= 1'b1;
+    cycles(1);
+    regs_ingress_restart_i <= 1'b0;
+    cycles(2);
+    if (ingress_fatal_o || ingress_regs_state_o.cause != FATAL_NONE) begin
+      fail($sformatf("%s: restart not taken", phase));
+    end
+    if (!pool_host_active_o) fail($sformatf("%s: not active after restart", phase));
+    offender_valid = 1'b0;
+    cycles(20);
+    $display("%s: fatal with cause %0d, drained, restarted", phase, cause);
+    if (host_read_credits != regs_ingress_config_i.read_credits ||
+        host_write_credits != regs_ingress_config_i.write_credits) begin
+      fail($sformatf(
+           "%s: credits after restart %0d %0d", phase, host_read_credits, host_write_credits));
+    end
+  endtask
+
+  // the port target is one line per cycle, the window edge may cost one request
+  task automatic measure_rate(input bit one_channel, input int unsigned reads, input bit immediate,
+                              input int unsigned least, input string phase);
+    longint unsigned start;
+    set_defaults();
+    focus_one_channel = one_channel;
+    clean_map = 1'b1;
+    map_randomize();
+    send_percent = 100;
+    pop_percent = 100;
+    read_percent = reads;
+    release_delay_max = 2;
+    wdata_delay_max = 0;
+    pop_immediate = immediate;
+    host_enable = 1'b1;
+    cycles(200);
+    start = popped;
+    cycles(1000);
+    $display("%s: %0d requests in 1000 cycles", phase, popped - start);
+    if (popped - start < least) fail($sformatf("%s: below %0d requests", phase, least));
+    host_enable = 1'b0;
+    cycles(20);
+    wait_drained(5000);
+    check_empty(phase);
+    pop_immediate = 1'b0;
+    clean_map = 1'b0;
+  endtask
+
+  task automatic run_random(input int unsigned count, input string phase);
+    longint unsigned start;
+    start = popped + errors_seen;
+    host_enable = 1'b1;
+    while (popped + errors_seen - start < count) @(posedge clk);
+    host_enable = 1'b0;
+    cycles(20);
+    wait_drained(20000);
+    check_empty(phase);
+    $display("%s: %0d requests, %0d popped, %0d errors, %0d write data checked", phase,
+             popped + errors_seen - start, popped, errors_seen, wdata_checked);
+  endtask
+
+  // tests
+  int unsigned latency;
+  int unsigned accepted_in_window;
+
+  initial begin
+    errors = 0;
+    now = 0;
+    popped = 0;
+    errors_seen = 0;
+    wdata_checked = 0;
+    credit_pulses = 0;
+    max_pending_wait = 0;
+    pending_wait = 0;
+    map_writes = 0;
+    held_stalls = 0;
+    host_outstanding = 0;
+    host_sent = 0;
+    host_sent_reads = 0;
+    offender_valid = 1'b0;
+    last_read_pulse = 0;
+    cause_cycle = '1;
+    epoch_q = 1'b0;
+    for (int unsigned tag = 0; tag < TAGS; tag++) host_tag_busy[tag] = 1'b0;
+    set_defaults();
+    map_randomize();
+    rst_n = 1'b0;
+    host_pool_link_up_i = 1'b1;
+    regs_ingress_config_i = '0;
+    regs_ingress_config_i.read_credits = CREDIT_W'(8);
+    regs_ingress_config_i.write_credits = CREDIT_W'(8);
+    trace_base = TRACE_BASE;
+    regs_ingress_trace_base_i = TRACE_BASE;
+    regs_ingress_restart_i = 1'b0;
+    extent_ingress_init_done_i = 1'b0;
+    response_ingress_credit_overflow_i = 1'b0;
+    response_ingress_timeout_i = 1'b0;
+    host_pool_req_mask_i = '0;
+    host_pool_req_poison_i = 1'b0;
+    cycles(5);
+    rst_n = 1'b1;
+
+    // nothing before the map clear ends
+    cycles(50);
+    if (pool_host_active_o || credit_pulses != 0) fail("credits before init done");
+    extent_ingress_init_done_i <= 1'b1;
+    cycles(20);
+    if (host_read_credits != 8 || host_write_credits != 8) begin
+      fail($sformatf("initial credits %0d %0d", host_read_credits, host_write_credits));
+    end
+
+    // port to queue head, one read on an idle port
+    pop_percent  = 0;
+    send_percent = 100;
+    read_percent = 100;
+    for (int unsigned index = 0; index < HOST_EXTENTS; index++) begin
+      map_q[index].valid = 1'b1;
+      map_q[index].read = 1'b1;
+      map_q[index].write = 1'b1;
+      map_q[index].pool_extent = 12'h010 + POOL_EXTENT_W'(index);
+    end
+    @(posedge clk);
+    host_enable <= 1'b1;
+    @(posedge clk);
+    host_enable <= 1'b0;
+    latency = 0;
+    while (!any_head() && latency < 20) begin
+      @(posedge clk);
+      latency++;
+    end
+    // the message is on the port in the cycle after the enable, reads here lag one cycle
+    latency = latency - 1;
+    $display("port to queue head: %0d cycles", latency);
+    if (latency != 5) fail($sformatf("port to queue head took %0d cycles", latency));
+    pop_percent = 100;
+    wait_drained(1000);
+    check_empty("latency");
+
+    // random traffic with map writes and stalls
+    set_defaults();
+    map_randomize();
+    map_write_percent   = 20;
+    spare_stall_percent = 30;
+    run_random(3000, "random");
+    $display("map writes %0d, longest wait for an empty skid %0d cycles, %0d stalls on a held skid",
+             map_writes, max_pending_wait, held_stalls);
+    if (held_stalls == 0) fail("no stall on an occupied skid");
+    if (map_writes == 0) fail("no map write was made");
+
+    // heavy traffic, slow arbiter, full queues
+    set_defaults();
+    map_randomize();
+    send_percent = 100;
+    pop_percent = 10;
+    wdata_delay_max = 40;
+    map_write_percent = 5;
+    run_random(2000, "backpressure");
+
+    // one channel at full link rate
+    measure_rate(1'b1, 100, 1'b0, 0, "one channel, reads, arbiter pops a cycle late");
+    measure_rate(1'b1, 100, 1'b1, 999, "one channel, reads");
+    measure_rate(1'b1, 0, 1'b1, 0, "one channel, writes");
+    measure_rate(1'b1, 50, 1'b1, 0, "one channel, reads and writes");
+    measure_rate(1'b0, 50, 1'b1, 0, "every channel, reads and writes");
+
+    // one channel, slow arbiter, full shares
+    set_defaults();
+    focus_one_channel = 1'b1;
+    map_randomize();
+    send_percent = 100;
+    pop_percent = 15;
+    wdata_delay_max = 30;
+    map_write_percent = 10;
+    run_random(1500, "one channel, slow arbiter");
+
+    // errors only
+    set_defaults();
+    for (int unsigned index = 0; index < HOST_EXTENTS; index++) map_q[index] = '0;
+    send_percent = 100;
+    error_pop_percent = 20;
+    run_random(600, "unmapped");
+    map_randomize();
+
+    // credit overflow: fill a read share, then send a read without a credit
+    set_defaults();
+    pop_percent  = 0;
+    read_percent = 100;
+    send_percent = 100;
+    host_enable  = 1'b1;
+    cycles(100);
+    while (!(host_read_credits == 0 && now > last_read_pulse + 50)) @(posedge clk);
+    $display("t=%0d credit overflow: read credits used up, sending without one", now);
+    force_opcode = 0;
+    host_ignore_credits = 1'b1;
+    expect_fatal(FATAL_CREDIT, "credit overflow");
+
+    // unknown opcode
+    set_defaults();
+    host_enable = 1'b1;
+    cycles(30);
+    force_opcode = 3;
+    host_ignore_credits = 1'b1;
+    expect_fatal(FATAL_OPCODE, "unknown opcode");
+
+    // busy tag
+    set_defaults();
+    host_enable = 1'b1;
+    hold_releases = 1'b1;
+    force_tag = 8'h5a;
+    host_ignore_credits = 1'b0;
+    cycles(2);
+    expect_fatal(FATAL_TAG_BUSY, "busy tag");
+
+    // the 129th outstanding request
+    set_defaults();
+    hold_releases = 1'b1;
+    host_unlimited = 1'b1;
+    send_percent = 100;
+    pop_percent = 100;
+    error_pop_percent = 100;
+    host_enable = 1'b1;
+    expect_fatal(FATAL_OUTSTANDING, "outstanding");
+
+    // link down
+    set_defaults();
+    host_enable = 1'b1;
+    cycles(40);
+    host_pool_link_up_i <= 1'b0;
+    cause_cycle = now + 1;
+    cycles(1);
+    host_enable = 1'b0;
+    cycles(2);
+    regs_ingress_restart_i <= 1'b1;
+    cycles(1);
+    regs_ingress_restart_i <= 1'b0;
+    cycles(200);
+    if (!ingress_fatal_o) fail("restart taken while link is down");
+    host_pool_link_up_i <= 1'b1;
+    expect_fatal(FATAL_LINK_DOWN, "link down");
+
+    // response credit overflow
+    set_defaults();
+    host_enable = 1'b1;
+    cycles(40);
+    response_ingress_credit_overflow_i <= 1'b1;
+    cause_cycle = now + 1;
+    cycles(1);
+    response_ingress_credit_overflow_i <= 1'b0;
+    expect_fatal(FATAL_RSP_CREDIT, "response credit");
+
+    // response timeout
+    set_defaults();
+    host_enable = 1'b1;
+    cycles(40);
+    response_ingress_timeout_i <= 1'b1;
+    cause_cycle = now + 1;
+    cycles(1);
+    response_ingress_timeout_i <= 1'b0;
+    expect_fatal(FATAL_RSP_TIMEOUT, "response timeout");
+
+    // no trace region
+    set_defaults();
+    trace_base = '0;
+    regs_ingress_trace_base_i <= '0;
+    cycles(1);
+    run_random(500, "no trace region");
+    trace_base = TRACE_BASE;
+    regs_ingress_trace_base_i <= TRACE_BASE;
+    cycles(1);
+
+    // lower allowances
+    set_defaults();
+    regs_ingress_config_i.read_credits  = CREDIT_W'(2);
+    regs_ingress_config_i.write_credits = CREDIT_W'(1);
+    run_random(500, "allowance");
+
+    // traffic again after every restart
+    set_defaults();
+    regs_ingress_config_i.read_credits = CREDIT_W'(8);
+    regs_ingress_config_i.write_credits = CREDIT_W'(8);
+    map_write_percent = 20;
+    run_random(1000, "after restarts");
+
+    if (errors == 0) $display("tb_edg_ingress: PASSED");
+    else $error("tb_edg_ingress: FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("tb_edg_ingress: watchdog expired");
+    $finish;
+  end
+
+endmodule

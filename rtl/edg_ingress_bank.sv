@@ -1,0 +1,83 @@
+module edg_ingress_bank
+  import edg_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     write_i,
+    input  wdata_t                   write_data_i,
+    output logic   [DATA_SLOT_W-1:0] write_slot_o,
+    input  logic                     read_i,
+    input  logic   [DATA_SLOT_W-1:0] read_slot_i,
+    output wdata_t                   read_data_o,
+    output logic   [   CREDIT_W-1:0] slots_used_o
+);
+
+  logic   [ DATA_SLOTS-1:0] slot_free_q;
+  logic   [ DATA_SLOTS-1:0] slot_take;
+  logic   [ DATA_SLOTS-1:0] slot_give;
+  logic   [DATA_SLOT_W-1:0] free_slot;
+  logic   [   CREDIT_W-1:0] slots_used_q;
+  logic                     read_valid_q;
+  wdata_t                   ram_read_data;
+  wdata_t                   read_data_q;
+
+  // lowest free slot
+  always_comb begin
+    free_slot = '0;
+    for (int unsigned step = 0; step < DATA_SLOTS; step++) begin
+      if (slot_free_q[DATA_SLOTS-1-step]) free_slot = DATA_SLOT_W'(DATA_SLOTS - 1 - step);
+    end
+  end
+
+  assign slot_take = write_i ? (DATA_SLOTS'(1) << free_slot) : '0;
+  assign slot_give = read_i ? (DATA_SLOTS'(1) << read_slot_i) : '0;
+
+  // free list, a slot returns in its read cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_q <= '1;
+    end else if (write_i || read_i) begin
+      slot_free_q <= (slot_free_q | slot_give) & ~slot_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_used_q <= '0;
+    end else if (write_i != read_i) begin
+      slots_used_q <= write_i ? slots_used_q + 1'b1 : slots_used_q - 1'b1;
+    end
+  end
+
+  assign write_slot_o = free_slot;
+  assign slots_used_o = slots_used_q;
+
+  edg_ram_1r1w #(
+      .WIDTH($bits(wdata_t)),
+      .DEPTH(DATA_SLOTS)
+  ) u_ram (
+      .clk            (clk),
+      .write_i        (write_i),
+      .write_address_i(free_slot),
+      .write_data_i   (write_data_i),
+      .read_i         (read_i),
+      .read_address_i (read_slot_i),
+      .read_data_o    (ram_read_data)
+  );
+
+  // output register, data two cycles after the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) read_data_q <= ram_read_data;
+  end
+
+  assign read_data_o = read_data_q;
+
+endmodule
