@@ -46,7 +46,7 @@ package edg_pkg;
   localparam int unsigned WDATA_W = DATA_W + MASK_W + 1;
   localparam int unsigned RDATA_W = DATA_W + 1;
   localparam int unsigned ERROR_QUEUE_DEPTH = MAX_OUTSTANDING;
-  localparam int unsigned STAGING_DEPTH = 2;
+  localparam int unsigned STAGING_DEPTH = 4;
 
   // time, sequence, extents
   localparam int unsigned TIME_W = 48;

@@ -24,8 +24,8 @@ module edg_qos_bucket
   logic signed [LEVEL_W-1:0] config_rate;
   logic signed [LEVEL_W-1:0] config_cap;
 
-  assign config_rate = LEVEL_W'(config_rate_i);
-  assign config_cap  = LEVEL_W'(config_depth_i) <<< RATE_FRAC_W;
+  assign config_rate = $signed(LEVEL_W'(config_rate_i));
+  assign config_cap  = $signed(LEVEL_W'(config_depth_i)) <<< RATE_FRAC_W;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,7 +54,7 @@ module edg_qos_bucket
   logic                      ok_q;
   logic                      rate_seen_q;
 
-  assign debit      = LEVEL_W'(debit_i) <<< RATE_FRAC_W;
+  assign debit      = $signed(LEVEL_W'(debit_i)) <<< RATE_FRAC_W;
   assign refill     = level_q + rate_q - debit;
   assign capped     = cap_q - debit;
   assign over_cap   = level_q > threshold_q;

@@ -30,7 +30,7 @@ module edg_qos_sva
   endfunction
 
   function automatic logic signed [LEVEL_W-1:0] lines(input logic [DEPTH_W-1:0] depth);
-    return LEVEL_W'(depth) <<< RATE_FRAC_W;
+    return $signed(LEVEL_W'(depth)) <<< RATE_FRAC_W;
   endfunction
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host

@@ -1,0 +1,1 @@
+dv/unit/tracker/tb_edg_response.sv

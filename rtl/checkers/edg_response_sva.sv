@@ -1,0 +1,106 @@
+module edg_response_sva
+  import edg_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // staging
+    input logic [NUM_CHANNELS-1:0] stage_push,
+    input logic [NUM_CHANNELS-1:0] stage_pop,
+    input logic [NUM_CHANNELS-1:0] response_tracker_credit_o,
+
+    // error queue and release
+    input logic         ingress_error_valid,
+    input logic         response_ingress_error_pop_o,
+    input tag_release_t response_ingress_release_o,
+    input logic         ingress_fatal_i,
+    input logic         ingress_active_i,
+
+    // response credits
+    input logic [RSP_CREDIT_W-1:0] credit_q,
+    input logic                    credit_take,
+    input logic                    send,
+    input logic                    host_pool_rsp_credit_i,
+    input logic                    pool_host_rsp_valid_o,
+    input logic [       TAG_W-1:0] pool_host_rsp_tag_o
+);
+
+  localparam int unsigned OCCUPANCY_W = $clog2(STAGING_DEPTH + 1) + 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // verilator lint_off SYNCASYNCNET
+  // the checker samples the asynchronous reset to disable its properties
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  // staging occupancy
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_stage
+    logic [OCCUPANCY_W-1:0] occupancy_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) occupancy_q <= '0;
+      else occupancy_q <= occupancy_q + OCCUPANCY_W'(stage_push[c]) - OCCUPANCY_W'(stage_pop[c]);
+    end
+
+    a_no_pop_empty :
+    assert property (stage_pop[c] |-> occupancy_q != '0);
+    a_no_overflow :
+    assert property (stage_push[c] && !stage_pop[c] |-> occupancy_q < OCCUPANCY_W'(STAGING_DEPTH));
+    a_credit_per_pop :
+    assert property (stage_pop[c] |=> response_tracker_credit_o[c]);
+    a_pop_per_credit :
+    assert property (response_tracker_credit_o[c] |-> $past(stage_pop[c]));
+  end
+
+  // credits held by the pool as seen at the port
+  int held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= 0;
+    else if (!ingress_active_i) held_q <= 0;
+    else held_q <= held_q + int'(host_pool_rsp_credit_i) - int'(pool_host_rsp_valid_o);
+  end
+
+  a_credit_bound :
+  assert property (credit_q <= RSP_CREDIT_W'(RSP_CREDIT_MAX));
+  a_take_with_credit :
+  assert property (credit_take |-> credit_q != '0);
+  a_port_with_credit :
+  assert property (pool_host_rsp_valid_o |-> held_q >= 1);
+  a_fatal_drops :
+  assert property (ingress_fatal_i |=> !pool_host_rsp_valid_o);
+  a_inactive_silent :
+  assert property (!ingress_active_i && !ingress_fatal_i |-> !send);
+
+  // tags and the error queue
+  a_release_with_response :
+  assert property (pool_host_rsp_valid_o |->
+      response_ingress_release_o.valid && response_ingress_release_o.tag == pool_host_rsp_tag_o);
+  a_error_pop_valid :
+  assert property (response_ingress_error_pop_o |-> ingress_error_valid);
+
+endmodule
+
+bind edg_response_host edg_response_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_response_sva (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .stage_push                  (stage_push),
+    .stage_pop                   (stage_pop),
+    .response_tracker_credit_o   (response_tracker_credit_o),
+    .ingress_error_valid         (ingress_response_error_i.valid),
+    .response_ingress_error_pop_o(response_ingress_error_pop_o),
+    .response_ingress_release_o  (response_ingress_release_o),
+    .ingress_fatal_i             (ingress_fatal_i),
+    .ingress_active_i            (ingress_active_i),
+    .credit_q                    (credit_q),
+    .credit_take                 (credit_take),
+    .send                        (send),
+    .host_pool_rsp_credit_i      (host_pool_rsp_credit_i),
+    .pool_host_rsp_valid_o       (pool_host_rsp_valid_o),
+    .pool_host_rsp_tag_o         (pool_host_rsp_tag_o)
+);

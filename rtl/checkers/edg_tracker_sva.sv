@@ -1,0 +1,282 @@
+module edg_tracker_sva
+  import edg_pkg::*;
+#(
+    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned TRACKERS = 192,
+    localparam int unsigned ENTRY_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1,
+    localparam int unsigned STAGING_CREDIT_W = $clog2(STAGING_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve_i,
+    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap_i,
+
+    // allocation
+    input logic [NUM_HOSTS-1:0] tracker_arbiter_entry_ok_o,
+    input logic [TRACKER_ID_W-1:0] tracker_arbiter_free_entry_o,
+    input logic arbiter_tracker_alloc_i,
+    input logic [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester_i,
+    input logic [TRACKERS-1:0] entry_free,
+    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] entry_used,
+    input logic move_free,
+    input logic [ENTRY_W-1:0] move_free_entry,
+    input logic [HOST_ID_W-1:0] move_free_host,
+
+    // issue
+    input logic hazard_tracker_issue_valid,
+    input logic [TRACKER_ID_W-1:0] hazard_tracker_issue_entry,
+    input logic tracker_hazard_issue_ready_o,
+    input logic command_overflow,
+    input logic beat_overflow,
+
+    // axi4
+    input logic pool_mem_awvalid_o,
+    input logic mem_pool_awready_i,
+    input logic [TRACKER_ID_W-1:0] pool_mem_awid_o,
+    input logic [AXI_ADDR_W-1:0] pool_mem_awaddr_o,
+    input logic pool_mem_wvalid_o,
+    input logic mem_pool_wready_i,
+    input logic [DATA_W-1:0] pool_mem_wdata_o,
+    input logic [MASK_W-1:0] pool_mem_wstrb_o,
+    input logic pool_mem_wuser_o,
+    input logic mem_pool_bvalid_i,
+    input logic pool_mem_bready_o,
+    input logic [TRACKER_ID_W-1:0] mem_pool_bid_i,
+    input logic pool_mem_arvalid_o,
+    input logic mem_pool_arready_i,
+    input logic [TRACKER_ID_W-1:0] pool_mem_arid_o,
+    input logic [AXI_ADDR_W-1:0] pool_mem_araddr_o,
+    input logic mem_pool_rvalid_i,
+    input logic pool_mem_rready_o,
+    input logic [TRACKER_ID_W-1:0] mem_pool_rid_i,
+
+    // staging
+    input logic [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] staging_credit
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // verilator lint_off SYNCASYNCNET
+  // the checker samples the asynchronous reset to disable its properties
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  logic ar_take;
+  logic aw_take;
+  logic w_take;
+  logic r_take;
+  logic b_take;
+
+  assign ar_take = pool_mem_arvalid_o && mem_pool_arready_i;
+  assign aw_take = pool_mem_awvalid_o && mem_pool_awready_i;
+  assign w_take  = pool_mem_wvalid_o && mem_pool_wready_i;
+  assign r_take  = mem_pool_rvalid_i && pool_mem_rready_o;
+  assign b_take  = mem_pool_bvalid_i && pool_mem_bready_o;
+
+  // handshake stability
+  a_ar_stable :
+  assert property (pool_mem_arvalid_o && !mem_pool_arready_i |=> pool_mem_arvalid_o && $stable(
+      pool_mem_arid_o
+  ) && $stable(
+      pool_mem_araddr_o
+  ));
+  a_aw_stable :
+  assert property (pool_mem_awvalid_o && !mem_pool_awready_i |=> pool_mem_awvalid_o && $stable(
+      pool_mem_awid_o
+  ) && $stable(
+      pool_mem_awaddr_o
+  ));
+  a_w_stable :
+  assert property (pool_mem_wvalid_o && !mem_pool_wready_i |=> pool_mem_wvalid_o && $stable(
+      pool_mem_wdata_o
+  ) && $stable(
+      pool_mem_wstrb_o
+  ) && $stable(
+      pool_mem_wuser_o
+  ));
+  a_one_command :
+  assert property (!(pool_mem_arvalid_o && pool_mem_awvalid_o));
+  a_ready_out_of_reset :
+  assert property ($past(rst_n) |-> pool_mem_rready_o && pool_mem_bready_o);
+
+  // w never ahead of its aw
+  int aw_ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aw_ahead_q <= 0;
+    else aw_ahead_q <= aw_ahead_q + int'(aw_take) - int'(w_take);
+  end
+
+  a_w_after_aw :
+  assert property (pool_mem_wvalid_o |-> (aw_ahead_q > 0) || (aw_ahead_q == 0 && pool_mem_awvalid_o));
+
+  // entry shadow state
+  logic [TRACKERS-1:0] allocated_q;
+  logic [TRACKERS-1:0] issued_q;
+  logic [TRACKERS-1:0] read_out_q;
+  logic [TRACKERS-1:0] write_out_q;
+  logic [TRACKERS-1:0] completed_q;
+  logic [ENTRY_W-1:0] alloc_entry;
+  logic [ENTRY_W-1:0] issue_entry;
+  logic [ENTRY_W-1:0] ar_entry;
+  logic [ENTRY_W-1:0] aw_entry;
+  logic [ENTRY_W-1:0] r_entry;
+  logic [ENTRY_W-1:0] b_entry;
+  logic issue_take;
+
+  assign alloc_entry = tracker_arbiter_free_entry_o[ENTRY_W-1:0];
+  assign issue_entry = hazard_tracker_issue_entry[ENTRY_W-1:0];
+  assign ar_entry = pool_mem_arid_o[ENTRY_W-1:0];
+  assign aw_entry = pool_mem_awid_o[ENTRY_W-1:0];
+  assign r_entry = mem_pool_rid_i[ENTRY_W-1:0];
+  assign b_entry = mem_pool_bid_i[ENTRY_W-1:0];
+  assign issue_take = hazard_tracker_issue_valid && tracker_hazard_issue_ready_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      issued_q <= '0;
+      read_out_q <= '0;
+      write_out_q <= '0;
+      completed_q <= '0;
+    end else begin
+      if (arbiter_tracker_alloc_i) allocated_q[alloc_entry] <= 1'b1;
+      if (move_free) begin
+        allocated_q[move_free_entry] <= 1'b0;
+        issued_q[move_free_entry] <= 1'b0;
+        completed_q[move_free_entry] <= 1'b0;
+      end
+      if (issue_take) issued_q[issue_entry] <= 1'b1;
+      if (ar_take) read_out_q[ar_entry] <= 1'b1;
+      if (aw_take) write_out_q[aw_entry] <= 1'b1;
+      if (r_take) begin
+        read_out_q[r_entry]  <= 1'b0;
+        completed_q[r_entry] <= 1'b1;
+      end
+      if (b_take) begin
+        write_out_q[b_entry] <= 1'b0;
+        completed_q[b_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // allocation
+  a_alloc_host :
+  assert property (arbiter_tracker_alloc_i |->
+      arbiter_tracker_alloc_requester_i < REQUESTER_ID_W'(NUM_HOSTS));
+  a_free_entry_range :
+  assert property (arbiter_tracker_alloc_i |-> tracker_arbiter_free_entry_o < TRACKER_ID_W'(TRACKERS));
+  a_free_entry_free :
+  assert property (arbiter_tracker_alloc_i |-> !allocated_q[alloc_entry] && entry_free[alloc_entry]);
+  a_free_list_shadow :
+  assert property (entry_free == ~allocated_q);
+  a_nothing_free :
+  assert property (entry_free == '0 |-> tracker_arbiter_entry_ok_o == '0);
+
+  // use counts against the shadow and the cap
+  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] used_model_q;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    localparam int unsigned HOST = h;
+    logic host_alloc;
+    logic host_free;
+
+    assign host_alloc = arbiter_tracker_alloc_i &&
+        arbiter_tracker_alloc_requester_i == REQUESTER_ID_W'(HOST);
+    assign host_free = move_free && move_free_host == HOST_ID_W'(HOST);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) used_model_q[h] <= '0;
+      else
+        used_model_q[h] <= used_model_q[h] + TRACKER_COUNT_W'(host_alloc) -
+          TRACKER_COUNT_W'(host_free);
+    end
+
+    a_alloc_entry_ok :
+    assert property (host_alloc |-> tracker_arbiter_entry_ok_o[h]);
+    a_used_model :
+    assert property (entry_used[h] == used_model_q[h]);
+    a_used_cap :
+    assert property ($stable(
+        regs_tracker_cap_i[h]
+    ) && $stable(
+        regs_tracker_reserve_i[h]
+    ) && $past(
+        $stable(regs_tracker_cap_i[h]) && $stable(regs_tracker_reserve_i[h])
+    ) |-> entry_used[h] <= regs_tracker_cap_i[h] || entry_used[h] <= regs_tracker_reserve_i[h]);
+    a_staging_credit :
+    assert property (staging_credit[h] <= STAGING_CREDIT_W'(STAGING_DEPTH));
+  end
+
+  // issue and ids
+  a_issue_allocated :
+  assert property (issue_take |-> hazard_tracker_issue_entry < TRACKER_ID_W'(TRACKERS) &&
+      allocated_q[issue_entry] && !issued_q[issue_entry]);
+  a_skid_overflow :
+  assert property (!command_overflow && !beat_overflow);
+  a_ar_unique :
+  assert property (ar_take |-> pool_mem_arid_o < TRACKER_ID_W'(TRACKERS) &&
+      allocated_q[ar_entry] && !read_out_q[ar_entry] && !write_out_q[ar_entry] &&
+      !completed_q[ar_entry]);
+  a_aw_unique :
+  assert property (aw_take |-> pool_mem_awid_o < TRACKER_ID_W'(TRACKERS) &&
+      allocated_q[aw_entry] && !read_out_q[aw_entry] && !write_out_q[aw_entry] &&
+      !completed_q[aw_entry]);
+  a_r_outstanding :
+  assert property (r_take |-> mem_pool_rid_i < TRACKER_ID_W'(TRACKERS) && read_out_q[r_entry]);
+  a_b_outstanding :
+  assert property (b_take |-> mem_pool_bid_i < TRACKER_ID_W'(TRACKERS) && write_out_q[b_entry]);
+
+  // one response per entry, only after its completion
+  a_one_response :
+  assert property (move_free |-> allocated_q[move_free_entry] && completed_q[move_free_entry]);
+
+endmodule
+
+bind edg_tracker edg_tracker_sva #(
+    .NUM_HOSTS(NUM_HOSTS),
+    .TRACKERS (TRACKERS)
+) u_tracker_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_tracker_reserve_i(regs_tracker_reserve_i),
+    .regs_tracker_cap_i(regs_tracker_cap_i),
+    .tracker_arbiter_entry_ok_o(tracker_arbiter_entry_ok_o),
+    .tracker_arbiter_free_entry_o(tracker_arbiter_free_entry_o),
+    .arbiter_tracker_alloc_i(arbiter_tracker_alloc_i),
+    .arbiter_tracker_alloc_requester_i(arbiter_tracker_alloc_requester_i),
+    .entry_free(u_entries.free_q),
+    .entry_used(u_entries.used_q),
+    .move_free(move_free),
+    .move_free_entry(move_free_entry),
+    .move_free_host(move_free_host),
+    .hazard_tracker_issue_valid(hazard_tracker_issue_i.valid),
+    .hazard_tracker_issue_entry(hazard_tracker_issue_i.entry),
+    .tracker_hazard_issue_ready_o(tracker_hazard_issue_ready_o),
+    .command_overflow                 (u_issue.u_command_queue.store_push &&
+                                       u_issue.u_command_queue.u_store.full_o &&
+                                       !u_issue.u_command_queue.store_pop),
+    .beat_overflow                    (u_issue.u_beat_queue.store_push &&
+                                       u_issue.u_beat_queue.u_store.full_o &&
+                                       !u_issue.u_beat_queue.store_pop),
+    .pool_mem_awvalid_o(pool_mem_awvalid_o),
+    .mem_pool_awready_i(mem_pool_awready_i),
+    .pool_mem_awid_o(pool_mem_awid_o),
+    .pool_mem_awaddr_o(pool_mem_awaddr_o),
+    .pool_mem_wvalid_o(pool_mem_wvalid_o),
+    .mem_pool_wready_i(mem_pool_wready_i),
+    .pool_mem_wdata_o(pool_mem_wdata_o),
+    .pool_mem_wstrb_o(pool_mem_wstrb_o),
+    .pool_mem_wuser_o(pool_mem_wuser_o),
+    .mem_pool_bvalid_i(mem_pool_bvalid_i),
+    .pool_mem_bready_o(pool_mem_bready_o),
+    .mem_pool_bid_i(mem_pool_bid_i),
+    .pool_mem_arvalid_o(pool_mem_arvalid_o),
+    .mem_pool_arready_i(mem_pool_arready_i),
+    .pool_mem_arid_o(pool_mem_arid_o),
+    .pool_mem_araddr_o(pool_mem_araddr_o),
+    .mem_pool_rvalid_i(mem_pool_rvalid_i),
+    .pool_mem_rready_o(pool_mem_rready_o),
+    .mem_pool_rid_i(mem_pool_rid_i),
+    .staging_credit(u_ready.credit_q)
+);

@@ -1,0 +1,288 @@
+module edg_tracker
+  import edg_pkg::*;
+#(
+    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned TRACKERS  = 192
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve_i,
+    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap_i,
+    input logic [NUM_HOSTS-1:0]                      ingress_fatal_i,
+
+    // allocation
+    output logic   [     NUM_HOSTS-1:0] tracker_arbiter_entry_ok_o,
+    output logic                        tracker_arbiter_log_entry_ok_o,
+    output logic   [  TRACKER_ID_W-1:0] tracker_arbiter_free_entry_o,
+    input  logic                        arbiter_tracker_alloc_i,
+    input  logic   [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester_i,
+    input  grant_t                      arbiter_tracker_grant_i,
+    output logic   [               1:0] tracker_arbiter_second_done_o,
+
+    // issue and completion
+    input  issue_t            hazard_tracker_issue_i,
+    output logic              tracker_hazard_issue_ready_o,
+    output complete_t   [1:0] tracker_hazard_complete_o,
+    output epoch_done_t [1:0] tracker_extent_done_o,
+
+    // write data from the host banks
+    output wdata_read_t                 tracker_ingress_wdata_read_o,
+    input  wdata_t      [NUM_HOSTS-1:0] ingress_tracker_wdata_i,
+
+    // axi4 master
+    output logic                    pool_mem_awvalid_o,
+    input  logic                    mem_pool_awready_i,
+    output logic [TRACKER_ID_W-1:0] pool_mem_awid_o,
+    output logic [  AXI_ADDR_W-1:0] pool_mem_awaddr_o,
+    output logic [             7:0] pool_mem_awlen_o,
+    output logic [             2:0] pool_mem_awsize_o,
+    output logic [             1:0] pool_mem_awburst_o,
+    output logic                    pool_mem_wvalid_o,
+    input  logic                    mem_pool_wready_i,
+    output logic [      DATA_W-1:0] pool_mem_wdata_o,
+    output logic [      MASK_W-1:0] pool_mem_wstrb_o,
+    output logic                    pool_mem_wlast_o,
+    output logic                    pool_mem_wuser_o,
+    input  logic                    mem_pool_bvalid_i,
+    output logic                    pool_mem_bready_o,
+    input  logic [TRACKER_ID_W-1:0] mem_pool_bid_i,
+    input  logic [             1:0] mem_pool_bresp_i,
+    output logic                    pool_mem_arvalid_o,
+    input  logic                    mem_pool_arready_i,
+    output logic [TRACKER_ID_W-1:0] pool_mem_arid_o,
+    output logic [  AXI_ADDR_W-1:0] pool_mem_araddr_o,
+    output logic [             7:0] pool_mem_arlen_o,
+    output logic [             2:0] pool_mem_arsize_o,
+    output logic [             1:0] pool_mem_arburst_o,
+    input  logic                    mem_pool_rvalid_i,
+    output logic                    pool_mem_rready_o,
+    input  logic [TRACKER_ID_W-1:0] mem_pool_rid_i,
+    input  logic [      DATA_W-1:0] mem_pool_rdata_i,
+    input  logic [             1:0] mem_pool_rresp_i,
+    input  logic                    mem_pool_rlast_i,
+    input  logic                    mem_pool_ruser_i,
+
+    // responses into the staging queues
+    output response_t                 tracker_response_o,
+    output logic      [HOST_ID_W-1:0] tracker_response_host_o,
+    input  logic      [NUM_HOSTS-1:0] response_tracker_credit_i,
+
+    output channel_event_t tracker_regs_event_o
+);
+
+  localparam int unsigned ENTRY_W = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
+
+  // entries, free list and per-host use
+  logic [ENTRY_W-1:0] free_entry;
+  logic [ENTRY_W-1:0] issue_index;
+  opcode_e issue_opcode;
+  logic [HOST_ID_W-1:0] issue_host;
+  logic [DATA_SLOT_W-1:0] issue_slot;
+  logic [1:0][ENTRY_W-1:0] complete_index;
+  logic [1:0][HOST_ID_W-1:0] complete_host;
+  logic [1:0] complete_is_host;
+  logic [1:0] complete_epoch;
+  logic [1:0] complete_first_class;
+  logic [ENTRY_W-1:0] move_index;
+  logic [TAG_W-1:0] move_tag;
+  opcode_e move_opcode;
+  error_e move_error;
+  logic move_free;
+  logic [ENTRY_W-1:0] move_free_entry;
+  logic [HOST_ID_W-1:0] move_free_host;
+
+  edg_tracker_entries #(
+      .NUM_HOSTS(NUM_HOSTS),
+      .TRACKERS (TRACKERS)
+  ) u_entries (
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .regs_entries_reserve_i           (regs_tracker_reserve_i),
+      .regs_entries_cap_i               (regs_tracker_cap_i),
+      .entries_arbiter_entry_ok_o       (tracker_arbiter_entry_ok_o),
+      .entries_arbiter_free_entry_o     (free_entry),
+      .arbiter_entries_alloc_i          (arbiter_tracker_alloc_i),
+      .arbiter_entries_alloc_requester_i(arbiter_tracker_alloc_requester_i),
+      .arbiter_entries_grant_i          (arbiter_tracker_grant_i),
+      .move_entries_free_i              (move_free),
+      .move_entries_free_entry_i        (move_free_entry),
+      .move_entries_free_host_i         (move_free_host),
+      .issue_entries_index_i            (issue_index),
+      .entries_issue_opcode_o           (issue_opcode),
+      .entries_issue_host_o             (issue_host),
+      .entries_issue_slot_o             (issue_slot),
+      .complete_entries_index_i         (complete_index),
+      .entries_complete_host_o          (complete_host),
+      .entries_complete_is_host_o       (complete_is_host),
+      .entries_complete_epoch_o         (complete_epoch),
+      .entries_complete_first_class_o   (complete_first_class),
+      .move_entries_index_i             (move_index),
+      .entries_move_tag_o               (move_tag),
+      .entries_move_opcode_o            (move_opcode)
+  );
+
+  always_comb begin
+    tracker_arbiter_free_entry_o = '0;
+    tracker_arbiter_free_entry_o[ENTRY_W-1:0] = free_entry;
+  end
+
+  // The log requester gets its own reserve together with the trace logger,
+  // until then it is never offered an entry.
+  assign tracker_arbiter_log_entry_ok_o = 1'b0;
+
+  // issue path
+  logic write_beat;
+
+  edg_tracker_issue #(
+      .NUM_HOSTS(NUM_HOSTS),
+      .TRACKERS (TRACKERS)
+  ) u_issue (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .hazard_tracker_issue_i      (hazard_tracker_issue_i),
+      .tracker_hazard_issue_ready_o(tracker_hazard_issue_ready_o),
+      .issue_entries_index_o       (issue_index),
+      .entries_issue_opcode_i      (issue_opcode),
+      .entries_issue_host_i        (issue_host),
+      .entries_issue_slot_i        (issue_slot),
+      .tracker_ingress_wdata_read_o(tracker_ingress_wdata_read_o),
+      .ingress_tracker_wdata_i     (ingress_tracker_wdata_i),
+      .pool_mem_awvalid_o          (pool_mem_awvalid_o),
+      .mem_pool_awready_i          (mem_pool_awready_i),
+      .pool_mem_awid_o             (pool_mem_awid_o),
+      .pool_mem_awaddr_o           (pool_mem_awaddr_o),
+      .pool_mem_wvalid_o           (pool_mem_wvalid_o),
+      .mem_pool_wready_i           (mem_pool_wready_i),
+      .pool_mem_wdata_o            (pool_mem_wdata_o),
+      .pool_mem_wstrb_o            (pool_mem_wstrb_o),
+      .pool_mem_wuser_o            (pool_mem_wuser_o),
+      .pool_mem_arvalid_o          (pool_mem_arvalid_o),
+      .mem_pool_arready_i          (mem_pool_arready_i),
+      .pool_mem_arid_o             (pool_mem_arid_o),
+      .pool_mem_araddr_o           (pool_mem_araddr_o),
+      .issue_write_beat_o          (write_beat)
+  );
+
+  assign pool_mem_awlen_o   = AXI_LEN_SINGLE;
+  assign pool_mem_awsize_o  = AXI_SIZE_LINE;
+  assign pool_mem_awburst_o = AXI_BURST_INCR;
+  assign pool_mem_arlen_o   = AXI_LEN_SINGLE;
+  assign pool_mem_arsize_o  = AXI_SIZE_LINE;
+  assign pool_mem_arburst_o = AXI_BURST_INCR;
+  assign pool_mem_wlast_o   = 1'b1;
+
+  // completion at memory
+  logic buffer_write;
+  logic [ENTRY_W-1:0] buffer_write_address;
+  rdata_t buffer_write_data;
+  logic [1:0] ready_push;
+  logic [1:0][ENTRY_W-1:0] ready_entry;
+  logic [1:0][HOST_ID_W-1:0] ready_host;
+  logic read_beat;
+  logic mem_error;
+  logic poison_beat;
+
+  edg_tracker_complete #(
+      .TRACKERS(TRACKERS)
+  ) u_complete (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .mem_pool_bvalid_i             (mem_pool_bvalid_i),
+      .pool_mem_bready_o             (pool_mem_bready_o),
+      .mem_pool_bid_i                (mem_pool_bid_i),
+      .mem_pool_bresp_i              (mem_pool_bresp_i),
+      .mem_pool_rvalid_i             (mem_pool_rvalid_i),
+      .pool_mem_rready_o             (pool_mem_rready_o),
+      .mem_pool_rid_i                (mem_pool_rid_i),
+      .mem_pool_rdata_i              (mem_pool_rdata_i),
+      .mem_pool_rresp_i              (mem_pool_rresp_i),
+      .mem_pool_ruser_i              (mem_pool_ruser_i),
+      .complete_buffer_write_o       (buffer_write),
+      .complete_buffer_address_o     (buffer_write_address),
+      .complete_buffer_data_o        (buffer_write_data),
+      .complete_entries_index_o      (complete_index),
+      .entries_complete_host_i       (complete_host),
+      .entries_complete_is_host_i    (complete_is_host),
+      .entries_complete_epoch_i      (complete_epoch),
+      .entries_complete_first_class_i(complete_first_class),
+      .tracker_hazard_complete_o     (tracker_hazard_complete_o),
+      .tracker_extent_done_o         (tracker_extent_done_o),
+      .tracker_arbiter_second_done_o (tracker_arbiter_second_done_o),
+      .complete_ready_push_o         (ready_push),
+      .complete_ready_entry_o        (ready_entry),
+      .complete_ready_host_o         (ready_host),
+      .move_complete_index_i         (move_index),
+      .complete_move_error_o         (move_error),
+      .complete_read_beat_o          (read_beat),
+      .complete_mem_error_o          (mem_error),
+      .complete_poison_o             (poison_beat)
+  );
+
+  // read-data buffer
+  logic buffer_read;
+  logic [ENTRY_W-1:0] buffer_read_address;
+  rdata_t buffer_read_data;
+
+  edg_ram_1r1w #(
+      .WIDTH($bits(rdata_t)),
+      .DEPTH(TRACKERS)
+  ) u_read_buffer (
+      .clk            (clk),
+      .write_i        (buffer_write),
+      .write_address_i(buffer_write_address),
+      .write_data_i   (buffer_write_data),
+      .read_i         (buffer_read),
+      .read_address_i (buffer_read_address),
+      .read_data_o    (buffer_read_data)
+  );
+
+  // ready lists and response move
+  edg_tracker_ready #(
+      .NUM_HOSTS(NUM_HOSTS),
+      .TRACKERS (TRACKERS)
+  ) u_ready (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .complete_ready_push_i    (ready_push),
+      .complete_ready_entry_i   (ready_entry),
+      .complete_ready_host_i    (ready_host),
+      .ready_buffer_read_o      (buffer_read),
+      .ready_buffer_address_o   (buffer_read_address),
+      .buffer_ready_data_i      (buffer_read_data),
+      .move_entries_index_o     (move_index),
+      .entries_move_tag_i       (move_tag),
+      .entries_move_opcode_i    (move_opcode),
+      .complete_move_error_i    (move_error),
+      .move_entries_free_o      (move_free),
+      .move_entries_free_entry_o(move_free_entry),
+      .move_entries_free_host_o (move_free_host),
+      .tracker_response_o       (tracker_response_o),
+      .tracker_response_host_o  (tracker_response_host_o),
+      .response_tracker_credit_i(response_tracker_credit_i)
+  );
+
+  // channel events
+  channel_event_t event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q.grant <= arbiter_tracker_grant_i.valid;
+      event_q.read_beat <= read_beat;
+      event_q.write_beat <= write_beat;
+      event_q.mem_error <= mem_error;
+      event_q.poison <= poison_beat;
+    end
+  end
+
+  assign tracker_regs_event_o = event_q;
+
+  // Responses of a fatal host still move through staging, where the response
+  // unit drops them and releases their tags. Single beats make rlast constant.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{ingress_fatal_i, mem_pool_rlast_i};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

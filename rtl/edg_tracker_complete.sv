@@ -1,0 +1,200 @@
+module edg_tracker_complete
+  import edg_pkg::*;
+#(
+    parameter  int unsigned TRACKERS = 192,
+    localparam int unsigned ENTRY_W  = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // axi4 responses
+    // verilator lint_off UNUSEDSIGNAL
+    // ids above the entry count are never issued, the checker asserts it
+    input  logic                    mem_pool_bvalid_i,
+    output logic                    pool_mem_bready_o,
+    input  logic [TRACKER_ID_W-1:0] mem_pool_bid_i,
+    input  logic [             1:0] mem_pool_bresp_i,
+    input  logic                    mem_pool_rvalid_i,
+    output logic                    pool_mem_rready_o,
+    input  logic [TRACKER_ID_W-1:0] mem_pool_rid_i,
+    input  logic [      DATA_W-1:0] mem_pool_rdata_i,
+    input  logic [             1:0] mem_pool_rresp_i,
+    input  logic                    mem_pool_ruser_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // read-data buffer write port
+    output logic                 complete_buffer_write_o,
+    output logic   [ENTRY_W-1:0] complete_buffer_address_o,
+    output rdata_t               complete_buffer_data_o,
+
+    // entry fields, r side then b side
+    output logic [1:0][  ENTRY_W-1:0] complete_entries_index_o,
+    input  logic [1:0][HOST_ID_W-1:0] entries_complete_host_i,
+    input  logic [1:0]                entries_complete_is_host_i,
+    input  logic [1:0]                entries_complete_epoch_i,
+    input  logic [1:0]                entries_complete_first_class_i,
+
+    // completion at memory
+    output complete_t   [1:0] tracker_hazard_complete_o,
+    output epoch_done_t [1:0] tracker_extent_done_o,
+    output logic        [1:0] tracker_arbiter_second_done_o,
+
+    // ready-list pushes
+    output logic [1:0]                complete_ready_push_o,
+    output logic [1:0][  ENTRY_W-1:0] complete_ready_entry_o,
+    output logic [1:0][HOST_ID_W-1:0] complete_ready_host_o,
+
+    // completion status read by the response move
+    input  logic   [ENTRY_W-1:0] move_complete_index_i,
+    output error_e               complete_move_error_o,
+
+    // events
+    output logic complete_read_beat_o,
+    output logic complete_mem_error_o,
+    output logic complete_poison_o
+);
+
+  localparam int unsigned SIDE_R = 0;
+  localparam int unsigned SIDE_B = 1;
+  localparam int unsigned PENDING_W = TRACKER_COUNT_W + 1;
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic [1:0]         resp;
+  } beat_t;
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0]   entry;
+    logic [HOST_ID_W-1:0] host;
+    logic                 is_host;
+    logic                 epoch;
+    logic                 first_class;
+  } done_t;
+
+  function automatic error_e error_of(input logic [1:0] resp);
+    case (resp)
+      AXI_RESP_SLVERR: return ERR_SLVERR;
+      AXI_RESP_DECERR: return ERR_DECERR;
+      default: return ERR_NONE;
+    endcase
+  endfunction
+
+  // always ready once out of reset
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  assign pool_mem_rready_o = ready_q;
+  assign pool_mem_bready_o = ready_q;
+
+  // c1, registered beats
+  logic [1:0] beat1_valid_q;
+  beat_t [1:0] beat1_q;
+  logic ruser1_q;
+  logic [DATA_W-1:0] rdata1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat1_valid_q <= '0;
+    end else begin
+      beat1_valid_q <= {mem_pool_bvalid_i && ready_q, mem_pool_rvalid_i && ready_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mem_pool_rvalid_i && ready_q) begin
+      beat1_q[SIDE_R].entry <= mem_pool_rid_i[ENTRY_W-1:0];
+      beat1_q[SIDE_R].resp <= mem_pool_rresp_i;
+      ruser1_q <= mem_pool_ruser_i;
+      rdata1_q <= mem_pool_rdata_i;
+    end
+    if (mem_pool_bvalid_i && ready_q) begin
+      beat1_q[SIDE_B].entry <= mem_pool_bid_i[ENTRY_W-1:0];
+      beat1_q[SIDE_B].resp  <= mem_pool_bresp_i;
+    end
+  end
+
+  assign complete_buffer_write_o = beat1_valid_q[SIDE_R];
+  assign complete_buffer_address_o = beat1_q[SIDE_R].entry;
+  assign complete_buffer_data_o.poison = ruser1_q;
+  assign complete_buffer_data_o.data = rdata1_q;
+
+  // completion status per entry
+  error_e error_q[TRACKERS];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      if (beat1_valid_q[side]) error_q[beat1_q[side].entry] <= error_of(beat1_q[side].resp);
+    end
+  end
+
+  assign complete_move_error_o = error_q[move_complete_index_i];
+
+  // c2, entry fields of the completed entries
+  logic  [1:0] done2_valid_q;
+  done_t [1:0] done2_q;
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    assign complete_entries_index_o[side] = beat1_q[side].entry;
+    assign tracker_hazard_complete_o[side].valid = beat1_valid_q[side];
+    always_comb begin
+      tracker_hazard_complete_o[side].entry = '0;
+      tracker_hazard_complete_o[side].entry[ENTRY_W-1:0] = beat1_q[side].entry;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) done2_valid_q[side] <= 1'b0;
+      else done2_valid_q[side] <= beat1_valid_q[side];
+    end
+
+    always_ff @(posedge clk) begin
+      if (beat1_valid_q[side]) begin
+        done2_q[side].entry <= beat1_q[side].entry;
+        done2_q[side].host <= entries_complete_host_i[side];
+        done2_q[side].is_host <= entries_complete_is_host_i[side];
+        done2_q[side].epoch <= entries_complete_epoch_i[side];
+        done2_q[side].first_class <= entries_complete_first_class_i[side];
+      end
+    end
+
+    assign tracker_extent_done_o[side].valid = done2_valid_q[side] && done2_q[side].is_host;
+    assign tracker_extent_done_o[side].host = done2_q[side].host;
+    assign tracker_extent_done_o[side].epoch = done2_q[side].epoch;
+    assign tracker_arbiter_second_done_o[side] = done2_valid_q[side] && !done2_q[side].first_class;
+    assign complete_ready_push_o[side] = done2_valid_q[side];
+    assign complete_ready_entry_o[side] = done2_q[side].entry;
+    assign complete_ready_host_o[side] = done2_q[side].host;
+  end
+
+  // An r and a b error in one cycle are counted one after the other, so the
+  // per-cycle event loses none.
+  logic [PENDING_W-1:0] error_pending_q;
+  logic [PENDING_W-1:0] error_pending_sum;
+  logic mem_error_q;
+  logic [1:0] beat_error;
+
+  for (genvar side = 0; side < 2; side++) begin : g_error
+    assign beat_error[side] = beat1_valid_q[side] && (error_of(beat1_q[side].resp) != ERR_NONE);
+  end
+
+  assign error_pending_sum = error_pending_q + PENDING_W'(beat_error[SIDE_R]) +
+      PENDING_W'(beat_error[SIDE_B]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_pending_q <= '0;
+      mem_error_q <= 1'b0;
+    end else begin
+      mem_error_q <= (error_pending_sum != '0);
+      if (error_pending_sum != '0) error_pending_q <= error_pending_sum - 1'b1;
+    end
+  end
+
+  assign complete_read_beat_o = beat1_valid_q[SIDE_R];
+  assign complete_poison_o = beat1_valid_q[SIDE_R] && ruser1_q;
+  assign complete_mem_error_o = mem_error_q;
+
+endmodule

@@ -1,0 +1,277 @@
+module edg_tracker_entries
+  import edg_pkg::*;
+#(
+    parameter  int unsigned NUM_HOSTS = 8,
+    parameter  int unsigned TRACKERS  = 192,
+    localparam int unsigned ENTRY_W   = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_entries_reserve_i,
+    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_entries_cap_i,
+
+    // allocation in the pick cycle, fields from the registered grant
+    output logic [NUM_HOSTS-1:0] entries_arbiter_entry_ok_o,
+    output logic [ENTRY_W-1:0] entries_arbiter_free_entry_o,
+    input logic arbiter_entries_alloc_i,
+    input logic [REQUESTER_ID_W-1:0] arbiter_entries_alloc_requester_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // line, arrival and sequence of the grant belong to the hazard unit and the trace
+    input grant_t arbiter_entries_grant_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // release after the response move
+    input logic move_entries_free_i,
+    input logic [ENTRY_W-1:0] move_entries_free_entry_i,
+    input logic [HOST_ID_W-1:0] move_entries_free_host_i,
+
+    // issue read port
+    input logic [ENTRY_W-1:0] issue_entries_index_i,
+    output opcode_e entries_issue_opcode_o,
+    output logic [HOST_ID_W-1:0] entries_issue_host_o,
+    output logic [DATA_SLOT_W-1:0] entries_issue_slot_o,
+
+    // completion read ports, r side then b side
+    input logic [1:0][ENTRY_W-1:0] complete_entries_index_i,
+    output logic [1:0][HOST_ID_W-1:0] entries_complete_host_o,
+    output logic [1:0] entries_complete_is_host_o,
+    output logic [1:0] entries_complete_epoch_o,
+    output logic [1:0] entries_complete_first_class_o,
+
+    // response move read port
+    input logic [ENTRY_W-1:0] move_entries_index_i,
+    output logic [TAG_W-1:0] entries_move_tag_o,
+    output opcode_e entries_move_opcode_o
+);
+
+  localparam int unsigned RECENT_ALLOCS = 3;
+  localparam int unsigned SUM_W = TRACKER_COUNT_W + HOST_ID_W + 1;
+
+  typedef struct packed {
+    logic [REQUESTER_ID_W-1:0] requester;
+    logic [TAG_W-1:0]          tag;
+    opcode_e                   opcode;
+    logic [DATA_SLOT_W-1:0]    slot;
+    logic                      epoch;
+    logic                      first_class;
+  } entry_t;
+
+  entry_t entry_q[TRACKERS];
+
+  // entry fields from the registered grant
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      if (arbiter_entries_grant_i.valid && arbiter_entries_grant_i.entry[ENTRY_W-1:0] == ENTRY_W'(e))
+      begin
+        entry_q[e].requester <= arbiter_entries_grant_i.requester;
+        entry_q[e].tag <= arbiter_entries_grant_i.header.tag;
+        entry_q[e].opcode <= arbiter_entries_grant_i.header.opcode;
+        entry_q[e].slot <= arbiter_entries_grant_i.header.slot;
+        entry_q[e].epoch <= arbiter_entries_grant_i.header.epoch;
+        entry_q[e].first_class <= arbiter_entries_grant_i.first_class;
+      end
+    end
+  end
+
+  // read ports
+  assign entries_issue_opcode_o = entry_q[issue_entries_index_i].opcode;
+  assign entries_issue_host_o = entry_q[issue_entries_index_i].requester[HOST_ID_W-1:0];
+  assign entries_issue_slot_o = entry_q[issue_entries_index_i].slot;
+  assign entries_move_tag_o = entry_q[move_entries_index_i].tag;
+  assign entries_move_opcode_o = entry_q[move_entries_index_i].opcode;
+
+  for (genvar side = 0; side < 2; side++) begin : g_complete_read
+    logic [REQUESTER_ID_W-1:0] requester;
+
+    assign requester = entry_q[complete_entries_index_i[side]].requester;
+    assign entries_complete_host_o[side] = requester[HOST_ID_W-1:0];
+    assign entries_complete_is_host_o[side] = (requester < REQUESTER_ID_W'(NUM_HOSTS));
+    assign entries_complete_epoch_o[side] = entry_q[complete_entries_index_i[side]].epoch;
+    assign entries_complete_first_class_o[side] =
+        entry_q[complete_entries_index_i[side]].first_class;
+  end
+
+  // free list
+  logic [TRACKERS-1:0] free_q;
+  logic [TRACKERS-1:0] free_set;
+  logic [TRACKERS-1:0] free_clear;
+  logic [TRACKERS-1:0] candidate_pool;
+  logic [ENTRY_W-1:0] candidate_entry;
+  logic candidate_valid;
+  logic [ENTRY_W-1:0] offer_entry_q;
+  logic offer_valid_q;
+
+  always_comb begin
+    free_set   = '0;
+    free_clear = '0;
+    if (move_entries_free_i) free_set[move_entries_free_entry_i] = 1'b1;
+    if (arbiter_entries_alloc_i) free_clear[offer_entry_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '1;
+    end else if (move_entries_free_i || arbiter_entries_alloc_i) begin
+      free_q <= (free_q | free_set) & ~free_clear;
+    end
+  end
+
+  // The offered entry is masked out of the search, so a pick in this cycle
+  // finds a different entry for the next one.
+  always_comb begin
+    candidate_pool = free_q | free_set;
+    if (offer_valid_q) candidate_pool[offer_entry_q] = 1'b0;
+    candidate_entry = '0;
+    candidate_valid = 1'b0;
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      if (candidate_pool[e] && !candidate_valid) begin
+        candidate_entry = ENTRY_W'(e);
+        candidate_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_entry_q <= '0;
+      offer_valid_q <= 1'b0;
+    end else if (arbiter_entries_alloc_i || !offer_valid_q) begin
+      offer_entry_q <= candidate_entry;
+      offer_valid_q <= candidate_valid;
+    end
+  end
+
+  assign entries_arbiter_free_entry_o = offer_entry_q;
+
+  // per-host use
+  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] used_q;
+  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] used_kept;
+  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] used_taken;
+  logic [NUM_HOSTS-1:0] host_alloc;
+  logic [NUM_HOSTS-1:0] host_free;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_used
+    localparam int unsigned HOST = h;
+
+    assign host_alloc[h] = arbiter_entries_alloc_i &&
+        (arbiter_entries_alloc_requester_i == REQUESTER_ID_W'(HOST));
+    assign host_free[h] = move_entries_free_i && (move_entries_free_host_i == HOST_ID_W'(HOST));
+    assign used_kept[h] = used_q[h] - TRACKER_COUNT_W'(host_free[h]);
+    assign used_taken[h] = used_kept[h] + 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        used_q[h] <= '0;
+      end else if (host_alloc[h] || host_free[h]) begin
+        used_q[h] <= host_alloc[h] ? used_taken[h] : used_kept[h];
+      end
+    end
+  end
+
+  // shared pool size
+  logic [SUM_W-1:0] reserve_sum_q;
+  logic [SUM_W-1:0] shared_size_q;
+  logic [SUM_W-1:0] reserve_sum;
+
+  always_comb begin
+    reserve_sum = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      reserve_sum = reserve_sum + SUM_W'(regs_entries_reserve_i[h]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_sum_q <= '0;
+      shared_size_q <= '0;
+    end else begin
+      reserve_sum_q <= reserve_sum;
+      shared_size_q <= (reserve_sum_q < SUM_W'(TRACKERS)) ? SUM_W'(TRACKERS) - reserve_sum_q : '0;
+    end
+  end
+
+  // shared pool use, three stages behind
+  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] excess_q;
+  logic [SUM_W-1:0] excess_sum;
+  logic [SUM_W-1:0] excess_sum_q;
+  logic [SUM_W-1:0] headroom_q;
+  logic [RECENT_ALLOCS-1:0] recent_alloc_q;
+  logic [SUM_W-1:0] recent_count;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_excess
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        excess_q[h] <= '0;
+      end else begin
+        excess_q[h] <= (used_q[h] > regs_entries_reserve_i[h]) ?
+            used_q[h] - regs_entries_reserve_i[h] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    excess_sum = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) excess_sum = excess_sum + SUM_W'(excess_q[h]);
+    recent_count = '0;
+    for (int unsigned i = 0; i < RECENT_ALLOCS; i++) begin
+      recent_count = recent_count + SUM_W'(recent_alloc_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excess_sum_q <= '0;
+      headroom_q <= '0;
+      recent_alloc_q <= '0;
+    end else begin
+      excess_sum_q <= excess_sum;
+      headroom_q <= (excess_sum_q < shared_size_q) ? shared_size_q - excess_sum_q : '0;
+      recent_alloc_q <= {recent_alloc_q[RECENT_ALLOCS-2:0], arbiter_entries_alloc_i};
+    end
+  end
+
+  // Allocations not yet seen by the headroom pipeline are all counted as shared,
+  // so the shared pool is never overdrawn and a reserve stays available.
+  logic shared_ok_kept;
+  logic shared_ok_taken;
+
+  assign shared_ok_kept  = headroom_q > recent_count;
+  assign shared_ok_taken = headroom_q > recent_count + 1'b1;
+
+  // eligibility for the next cycle
+  logic [NUM_HOSTS-1:0] ok_kept;
+  logic [NUM_HOSTS-1:0] ok_taken;
+  logic [NUM_HOSTS-1:0] ok_other;
+  logic [NUM_HOSTS-1:0] entry_ok_d;
+  logic [NUM_HOSTS-1:0] entry_ok_q;
+  logic offer_next_valid;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_ok
+    assign ok_kept[h] = (used_kept[h] < regs_entries_reserve_i[h]) ||
+        ((used_kept[h] < regs_entries_cap_i[h]) && shared_ok_kept);
+    assign ok_other[h] = (used_kept[h] < regs_entries_reserve_i[h]) ||
+        ((used_kept[h] < regs_entries_cap_i[h]) && shared_ok_taken);
+    assign ok_taken[h] = (used_taken[h] < regs_entries_reserve_i[h]) ||
+        ((used_taken[h] < regs_entries_cap_i[h]) && shared_ok_taken);
+  end
+
+  assign offer_next_valid = arbiter_entries_alloc_i ? candidate_valid :
+      (offer_valid_q || candidate_valid);
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (host_alloc[h]) entry_ok_d[h] = ok_taken[h];
+      else if (arbiter_entries_alloc_i) entry_ok_d[h] = ok_other[h];
+      else entry_ok_d[h] = ok_kept[h];
+    end
+    if (!offer_next_valid) entry_ok_d = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) entry_ok_q <= '0;
+    else entry_ok_q <= entry_ok_d;
+  end
+
+  assign entries_arbiter_entry_ok_o = entry_ok_q;
+
+endmodule

@@ -1,0 +1,243 @@
+module edg_tracker_issue
+  import edg_pkg::*;
+#(
+    parameter  int unsigned NUM_HOSTS = 8,
+    parameter  int unsigned TRACKERS  = 192,
+    localparam int unsigned ENTRY_W   = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // issue queue of the hazard unit
+    input  issue_t hazard_tracker_issue_i,
+    output logic   tracker_hazard_issue_ready_o,
+
+    // entry fields
+    output logic [ENTRY_W-1:0] issue_entries_index_o,
+    input opcode_e entries_issue_opcode_i,
+    input logic [HOST_ID_W-1:0] entries_issue_host_i,
+    input logic [DATA_SLOT_W-1:0] entries_issue_slot_i,
+
+    // write data from the host banks
+    output wdata_read_t tracker_ingress_wdata_read_o,
+    input wdata_t [NUM_HOSTS-1:0] ingress_tracker_wdata_i,
+
+    // axi4 commands and write data
+    output logic pool_mem_awvalid_o,
+    input logic mem_pool_awready_i,
+    output logic [TRACKER_ID_W-1:0] pool_mem_awid_o,
+    output logic [AXI_ADDR_W-1:0] pool_mem_awaddr_o,
+    output logic pool_mem_wvalid_o,
+    input logic mem_pool_wready_i,
+    output logic [DATA_W-1:0] pool_mem_wdata_o,
+    output logic [MASK_W-1:0] pool_mem_wstrb_o,
+    output logic pool_mem_wuser_o,
+    output logic pool_mem_arvalid_o,
+    input logic mem_pool_arready_i,
+    output logic [TRACKER_ID_W-1:0] pool_mem_arid_o,
+    output logic [AXI_ADDR_W-1:0] pool_mem_araddr_o,
+
+    // write beat event
+    output logic issue_write_beat_o
+);
+
+  // The skid holds every command accepted and not yet taken by AR or AW, and
+  // every write whose beat has not gone, so back-pressure never drops one.
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned CAPACITY = QUEUE_DEPTH + 1;
+  localparam int unsigned PENDING_W = $clog2(CAPACITY + 1);
+  localparam int unsigned AHEAD_W = PENDING_W + 1;
+
+  typedef struct packed {
+    logic                   write;
+    logic [ENTRY_W-1:0]     entry;
+    logic [POOL_LINE_W-1:0] line;
+    logic [HOST_ID_W-1:0]   host;
+    logic                   masked;
+  } stage_t;
+
+  typedef struct packed {
+    logic                   write;
+    logic [ENTRY_W-1:0]     entry;
+    logic [POOL_LINE_W-1:0] line;
+  } command_t;
+
+  typedef struct packed {
+    logic              poison;
+    logic [MASK_W-1:0] strobe;
+    logic [DATA_W-1:0] data;
+  } beat_t;
+
+  logic issue_ready_q;
+  logic issue_accept;
+
+  assign issue_accept = hazard_tracker_issue_i.valid && issue_ready_q;
+  assign issue_entries_index_o = hazard_tracker_issue_i.entry[ENTRY_W-1:0];
+
+  // s1, entry fields read at accept
+  logic   [3:1] stage_valid_q;
+  stage_t [3:1] stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid_q <= '0;
+    else stage_valid_q <= {stage_valid_q[2:1], issue_accept};
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_accept) begin
+      stage_q[1].write  <= (entries_issue_opcode_i != OP_RD);
+      stage_q[1].masked <= (entries_issue_opcode_i == OP_WRM);
+      stage_q[1].entry  <= hazard_tracker_issue_i.entry[ENTRY_W-1:0];
+      stage_q[1].line   <= hazard_tracker_issue_i.line;
+      stage_q[1].host   <= entries_issue_host_i;
+    end
+  end
+
+  // bank read, data returns in s3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_ingress_wdata_read_o <= '0;
+    end else begin
+      tracker_ingress_wdata_read_o.valid <= 1'b0;
+      if (issue_accept && entries_issue_opcode_i != OP_RD) begin
+        tracker_ingress_wdata_read_o.valid <= 1'b1;
+        tracker_ingress_wdata_read_o.host  <= entries_issue_host_i;
+        tracker_ingress_wdata_read_o.slot  <= entries_issue_slot_i;
+      end
+    end
+  end
+
+  // s2 and s3
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) stage_q[2] <= stage_q[1];
+    if (stage_valid_q[2]) stage_q[3] <= stage_q[2];
+  end
+
+  // s4, host mux of the returned bank data
+  logic stage4_valid_q;
+  command_t command4_q;
+  beat_t beat4_q;
+  wdata_t bank_data;
+
+  assign bank_data = ingress_tracker_wdata_i[stage_q[3].host];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage4_valid_q <= 1'b0;
+    else stage4_valid_q <= stage_valid_q[3];
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[3]) begin
+      command4_q.write <= stage_q[3].write;
+      command4_q.entry <= stage_q[3].entry;
+      command4_q.line  <= stage_q[3].line;
+    end
+    if (stage_valid_q[3] && stage_q[3].write) begin
+      beat4_q.poison <= bank_data.poison;
+      beat4_q.strobe <= stage_q[3].masked ? bank_data.mask : '1;
+      beat4_q.data   <= bank_data.data;
+    end
+  end
+
+  // command and beat skids
+  command_t command_head;
+  beat_t beat_head;
+  logic command_valid;
+  logic command_take;
+  logic beat_valid;
+  logic beat_take;
+
+  edg_tracker_queue #(
+      .WIDTH($bits(command_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_command_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (stage4_valid_q),
+      .push_data_i(command4_q),
+      .valid_o    (command_valid),
+      .data_o     (command_head),
+      .take_i     (command_take)
+  );
+
+  edg_tracker_queue #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_beat_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (stage4_valid_q && command4_q.write),
+      .push_data_i(beat4_q),
+      .valid_o    (beat_valid),
+      .data_o     (beat_head),
+      .take_i     (beat_take)
+  );
+
+  // ar and aw share the command head, so commands leave in issue order
+  assign pool_mem_arvalid_o = command_valid && !command_head.write;
+  assign pool_mem_awvalid_o = command_valid && command_head.write;
+  always_comb begin
+    pool_mem_arid_o = '0;
+    pool_mem_arid_o[ENTRY_W-1:0] = command_head.entry;
+    pool_mem_awid_o = pool_mem_arid_o;
+  end
+  assign pool_mem_araddr_o = {command_head.line, LINE_OFFSET_W'(0)};
+  assign pool_mem_awaddr_o = {command_head.line, LINE_OFFSET_W'(0)};
+  assign command_take = (pool_mem_arvalid_o && mem_pool_arready_i) ||
+      (pool_mem_awvalid_o && mem_pool_awready_i);
+
+  // A beat goes out with its own aw or after it. The count is aw handshakes
+  // minus w handshakes plus one, so it reaches zero when memory takes a beat
+  // before its aw.
+  localparam logic [AHEAD_W-1:0] AHEAD_LEVEL = AHEAD_W'(1);
+  logic [AHEAD_W-1:0] aw_ahead_q;
+  logic aw_take;
+
+  assign aw_take = pool_mem_awvalid_o && mem_pool_awready_i;
+  assign pool_mem_wvalid_o = beat_valid &&
+      ((aw_ahead_q > AHEAD_LEVEL) || ((aw_ahead_q == AHEAD_LEVEL) && pool_mem_awvalid_o));
+  assign beat_take = pool_mem_wvalid_o && mem_pool_wready_i;
+  assign pool_mem_wdata_o = beat_head.data;
+  assign pool_mem_wstrb_o = beat_head.strobe;
+  assign pool_mem_wuser_o = beat_head.poison;
+  assign issue_write_beat_o = beat_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead_q <= AHEAD_LEVEL;
+    end else if (aw_take != beat_take) begin
+      aw_ahead_q <= aw_take ? aw_ahead_q + 1'b1 : aw_ahead_q - 1'b1;
+    end
+  end
+
+  // accepted and not yet taken, counted against each skid
+  logic [PENDING_W-1:0] command_pending_q;
+  logic [PENDING_W-1:0] beat_pending_q;
+  logic [PENDING_W-1:0] command_pending_d;
+  logic [PENDING_W-1:0] beat_pending_d;
+  logic read_classified;
+
+  assign read_classified = stage4_valid_q && !command4_q.write;
+
+  always_comb begin
+    command_pending_d = command_pending_q + PENDING_W'(issue_accept) - PENDING_W'(command_take);
+    beat_pending_d = beat_pending_q + PENDING_W'(issue_accept) - PENDING_W'(read_classified) -
+        PENDING_W'(beat_take);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_pending_q <= '0;
+      beat_pending_q <= '0;
+      issue_ready_q <= 1'b0;
+    end else begin
+      command_pending_q <= command_pending_d;
+      beat_pending_q <= beat_pending_d;
+      issue_ready_q <= (command_pending_d < PENDING_W'(CAPACITY)) &&
+          (beat_pending_d < PENDING_W'(CAPACITY));
+    end
+  end
+
+  assign tracker_hazard_issue_ready_o = issue_ready_q;
+
+endmodule
