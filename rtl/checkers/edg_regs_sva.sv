@@ -27,11 +27,15 @@ module edg_regs_sva
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // outputs held in reset, from its second cycle, because a simulation started from a random
-  // state with the reset already low applies it only at the first clock edge
+  // outputs held in reset from its second edge on; a simulation that starts from a random state with
+  // the synchronized reset already low sees no falling edge, so its flops reset only at the first edge
+  logic reset_edges_seen;
+  initial reset_edges_seen = 1'b0;
+  always @(posedge clk) reset_edges_seen <= 1'b1;
+
   /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(
+  assert property (@(posedge clk) disable iff (1'b0) reset_edges_seen && !rst_n && $past(
       !rst_n
   ) |-> !apb_pready_o && !pool_irq_o && !regs_extent_command_valid_o);
   /* verilator lint_on SYNCASYNCNET */

@@ -1,0 +1,98 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+
+LARGE_PARAMS := NUM_HOSTS=8 NUM_CHANNELS=4 TRACKERS=192 LOG_RECORDS=8192
+SMALL_PARAMS := NUM_HOSTS=2 NUM_CHANNELS=1 TRACKERS=64 LOG_RECORDS=2048
+FORMAL_PARAMS := NUM_HOSTS=2 NUM_CHANNELS=2 TRACKERS=4 LOG_RECORDS=512
+BUILDS := large small
+
+TB_C_SOURCES := $(wildcard dv/model/*.c)
+# unit benches: name, top module, file lists
+UNIT_BENCHES := \
+  hazard:tb_edg_hazard:rtl/edg.f,rtl/checkers.f,dv/unit/hazard/tb.f \
+  arbiter:tb_edg_arbiter:rtl/edg.f,rtl/checkers.f,dv/unit/arbiter/tb.f \
+  ingress:tb_edg_ingress:rtl/edg.f,rtl/checkers.f,dv/unit/ingress/tb.f \
+  tracker:tb_edg_tracker:rtl/edg.f,rtl/checkers.f,dv/unit/tracker/tb.f \
+  response:tb_edg_response:rtl/edg.f,rtl/checkers.f,dv/unit/tracker/tb_response.f \
+  extent_table:tb_extent_table:rtl/edg.f,rtl/checkers.f,dv/unit/control/extent_table.f \
+  qos:tb_qos:rtl/edg.f,rtl/checkers.f,dv/unit/control/qos.f \
+  regs:tb_regs:rtl/edg.f,rtl/checkers.f,dv/unit/control/regs.f \
+  ram:tb_edg_ram:rtl/edg.f,dv/unit/ram/tb.f \
+  ram_macros:tb_edg_ram:dv/unit/ram/tb_macros.f
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model mutants clean
+
+all: ci
+
+ci: lint test elab
+
+lint: lint-verilator lint-slang
+
+# one pass per shipped build, so parameter-dependent widths are checked in both
+lint-verilator:
+	@for build in large small; do \
+	  params="$(LARGE_PARAMS)"; [ $$build = small ] && params="$(SMALL_PARAMS)"; \
+	  echo "lint: verilator, $$build build"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/edg.f --top-module edg_top \
+	    $$(for p in $$params; do echo -G$$p; done); \
+	done
+
+# a default arm stays in every full case, so an x on the selector cannot infer a latch;
+# width casts stay where they document an intended truncation or extension
+SLANG_WARNINGS := -Wextra -Wconversion -Werror -Wno-case-redundant-default -Wno-useless-cast
+
+lint-slang:
+	@for build in large small; do \
+	  params="$(LARGE_PARAMS)"; [ $$build = small ] && params="$(SMALL_PARAMS)"; \
+	  echo "lint: slang, $$build build"; \
+	  slang --quiet $(SLANG_WARNINGS) -f rtl/edg.f -f rtl/checkers.f --top edg_top \
+	    $$(for p in $$params; do echo -G$$p; done); \
+	done
+
+elab:
+	@for build in large small; do \
+	  params="$(LARGE_PARAMS)"; [ $$build = small ] && params="$(SMALL_PARAMS)"; \
+	  echo "elab: $$build build"; \
+	  $(ELAB_CHECK) $$(for p in $$params; do echo -G$$p; done); \
+	done
+
+test: test-unit test-top
+
+test-unit:
+	@mkdir -p $(BUILD_DIR)/unit
+	@fail=0; pass=0; \
+	for entry in $(UNIT_BENCHES); do \
+	  IFS=: read -r bench top lists <<< "$$entry"; \
+	  if [ -n "$(UNIT)" ] && [ "$$bench" != "$(UNIT)" ]; then continue; fi; \
+	  log=$(BUILD_DIR)/unit/$$bench.log; \
+	  sources=$$(ls dv/unit/$${bench%_macros}/*.c 2>/dev/null || true); \
+	  lists=$$(sed 's/^/$(SIM_FILE_LIST_FLAG) /; s/,/ $(SIM_FILE_LIST_FLAG) /g' <<< "$$lists"); \
+	  if $(call sim_run,$$lists,$$sources,$$top,1,+SEED=1) > $$log 2>&1; then \
+	    echo "unit $$bench: PASSED"; pass=$$((pass+1)); \
+	  else \
+	    echo "unit $$bench: FAILED (see $$log)"; tail -20 $$log; fail=$$((fail+1)); \
+	  fi; \
+	done; \
+	echo "unit benches: $$pass passed, $$fail failed"; \
+	[ $$pass -gt 0 ] && [ $$fail -eq 0 ]
+
+test-top:
+	@mkdir -p $(BUILD_DIR)/top
+	python3 dv/run_tests.py --list dv/tests/list.txt --known dv/tests/known_failures.txt \
+	  --out $(BUILD_DIR)/top --jobs $(JOBS) --only '$(ONLY)' \
+	  --template='$(SIM_TEST_TEMPLATE)' --param-format='$(SIM_PARAM_FORMAT)' \
+	  --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)'
+
+model:
+	bash model/run_models.sh
+
+mutants:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,320 @@
+module edg_arbiter_sva
+  import edg_pkg::*;
+#(
+    parameter int unsigned NUM_HOSTS = 8
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input queue_head_t [     NUM_HOSTS-1:0] ingress_arbiter_head_i,
+    input logic        [     NUM_HOSTS-1:0] arbiter_ingress_pop_o,
+    input logic        [     NUM_HOSTS-1:0] qos_arbiter_min_ok_i,
+    input logic        [     NUM_HOSTS-1:0] qos_arbiter_max_ok_i,
+    input logic        [     NUM_HOSTS-1:0] tracker_arbiter_entry_ok_i,
+    input logic                             tracker_arbiter_log_entry_ok_i,
+    input logic        [  TRACKER_ID_W-1:0] tracker_arbiter_free_entry_i,
+    input logic                             hazard_arbiter_ready_i,
+    input logic        [               1:0] tracker_arbiter_second_done_i,
+    input logic        [    INFLIGHT_W-1:0] regs_arbiter_inflight_limit_i,
+    input logic                             log_arbiter_request_i,
+    input logic                             log_arbiter_urgent_i,
+    input logic                             log_arbiter_hold_i,
+    input header_t                          log_arbiter_header_i,
+    input logic                             arbiter_log_grant_o,
+    input logic                             replay_arbiter_active_i,
+    input logic                             replay_arbiter_valid_i,
+    input logic        [     HOST_ID_W-1:0] replay_arbiter_host_i,
+    input opcode_e                          replay_arbiter_opcode_i,
+    input logic        [   POOL_LINE_W-1:0] replay_arbiter_line_i,
+    input logic                             arbiter_replay_grant_o,
+    input logic                             arbiter_tracker_alloc_o,
+    input logic        [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester_o,
+    input grant_t                           arbiter_grant_o,
+    input logic        [       NUM_HOSTS:0] pick_candidate,
+    input logic        [       NUM_HOSTS:0] first_class_q,
+    input logic        [       NUM_HOSTS:0] pick,
+    input logic                             first_valid,
+    input logic        [    INFLIGHT_W-1:0] inflight_q
+);
+
+  localparam int unsigned REQUESTERS = NUM_HOSTS + 1;
+  localparam logic [REQUESTER_ID_W-1:0] LOG_ID = REQUESTER_ID_W'(NUM_HOSTS);
+  localparam int unsigned WAIT_W = $clog2(REQUESTERS + 1);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // a net of its own keeps lint from reading rst_n as a synchronous reset here
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
+  default disable iff (in_reset);
+
+  logic [REQUESTERS-1:0] granted;
+  logic [REQUESTERS-1:0] first_waiting;
+  logic                  second_granted;
+
+  assign granted        = {arbiter_log_grant_o, arbiter_ingress_pop_o};
+  assign first_waiting  = pick_candidate & first_class_q;
+  assign second_granted = arbiter_tracker_alloc_o && !first_valid;
+
+  // gate match as the arbiter saw it
+  logic [NUM_HOSTS-1:0] gate_match;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      gate_match[h] = replay_arbiter_valid_i && (replay_arbiter_host_i == HOST_ID_W'(h)) &&
+          (ingress_arbiter_head_i[h].header.opcode == replay_arbiter_opcode_i) &&
+          (ingress_arbiter_head_i[h].header.line == replay_arbiter_line_i);
+    end
+  end
+
+  // inputs of the last two cycles
+  logic    [   NUM_HOSTS-1:0] max_ok_q;
+  logic    [   NUM_HOSTS-1:0] min_ok_q;
+  logic    [   NUM_HOSTS-1:0] min_ok_qq;
+  logic    [   NUM_HOSTS-1:0] more_q;
+  logic    [   NUM_HOSTS-1:0] pop_q;
+  logic    [   NUM_HOSTS-1:0] gate_match_q;
+  logic                       hazard_ready_q;
+  logic                       hold_q;
+  logic                       replay_active_q;
+  logic                       urgent_q;
+  logic                       urgent_qq;
+  logic    [  INFLIGHT_W-1:0] limit_q;
+  logic    [  INFLIGHT_W-1:0] limit_qq;
+  logic    [  INFLIGHT_W-1:0] inflight_qq;
+  logic    [  REQUESTERS-1:0] granted_q;
+  header_t                    pick_header_q;
+  logic    [TRACKER_ID_W-1:0] free_entry_q;
+
+  header_t                    pick_header;
+
+  always_comb begin
+    pick_header = log_arbiter_header_i;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (arbiter_ingress_pop_o[h]) pick_header = ingress_arbiter_head_i[h].header;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_ok_q        <= '0;
+      min_ok_q        <= '0;
+      min_ok_qq       <= '0;
+      more_q          <= '0;
+      pop_q           <= '0;
+      gate_match_q    <= '0;
+      hazard_ready_q  <= 1'b0;
+      hold_q          <= 1'b0;
+      replay_active_q <= 1'b0;
+      urgent_q        <= 1'b0;
+      urgent_qq       <= 1'b0;
+      limit_q         <= '0;
+      limit_qq        <= '0;
+      inflight_qq     <= '0;
+      granted_q       <= '0;
+      pick_header_q   <= '0;
+      free_entry_q    <= '0;
+    end else begin
+      max_ok_q  <= qos_arbiter_max_ok_i;
+      min_ok_q  <= qos_arbiter_min_ok_i;
+      min_ok_qq <= min_ok_q;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) more_q[h] <= ingress_arbiter_head_i[h].more;
+      pop_q           <= arbiter_ingress_pop_o;
+      gate_match_q    <= gate_match;
+      hazard_ready_q  <= hazard_arbiter_ready_i;
+      hold_q          <= log_arbiter_hold_i;
+      replay_active_q <= replay_arbiter_active_i;
+      urgent_q        <= log_arbiter_urgent_i;
+      urgent_qq       <= urgent_q;
+      limit_q         <= regs_arbiter_inflight_limit_i;
+      limit_qq        <= limit_q;
+      inflight_qq     <= inflight_q;
+      granted_q       <= granted;
+      pick_header_q   <= pick_header;
+      free_entry_q    <= tracker_arbiter_free_entry_i;
+    end
+  end
+
+  // known after reset
+  a_known :
+  assert property (!$isunknown(
+      {
+        arbiter_ingress_pop_o,
+        arbiter_log_grant_o,
+        arbiter_replay_grant_o,
+        arbiter_tracker_alloc_o,
+        arbiter_grant_o.valid
+      }
+  ));
+
+  // one grant per cycle
+  a_one_grant :
+  assert property ($onehot0(granted));
+  a_alloc_matches :
+  assert property (arbiter_tracker_alloc_o == (granted != '0));
+  a_pick_matches :
+  assert property (pick == granted);
+
+  // the registered grant carries the pick of the cycle before
+  a_grant_valid :
+  assert property (arbiter_grant_o.valid == (granted_q != '0));
+  a_grant_header :
+  assert property (arbiter_grant_o.valid |-> arbiter_grant_o.header == pick_header_q);
+  a_grant_entry :
+  assert property (arbiter_grant_o.valid |-> arbiter_grant_o.entry == free_entry_q);
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
+    localparam int unsigned INDEX = r;
+    localparam logic [REQUESTER_ID_W-1:0] ID = REQUESTER_ID_W'(INDEX);
+
+    a_alloc_requester :
+    assert property (granted[r] |-> arbiter_tracker_alloc_requester_o == ID);
+    a_grant_requester :
+    assert property (granted_q[r] |-> arbiter_grant_o.requester == ID);
+
+    // first-class requesters wait at most one round of the others
+    logic [WAIT_W-1:0] wait_count_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_count_q <= '0;
+      end else if (!first_waiting[r] || granted[r]) begin
+        wait_count_q <= '0;
+      end else if (arbiter_tracker_alloc_o) begin
+        wait_count_q <= wait_count_q + 1'b1;
+      end
+    end
+
+    a_first_wait_bound :
+    assert property (wait_count_q <= WAIT_W'(NUM_HOSTS));
+  end
+
+  // eligibility of a host grant
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    a_pop_head_valid :
+    assert property (arbiter_ingress_pop_o[h] |-> ingress_arbiter_head_i[h].valid);
+    a_pop_entry_ok :
+    assert property (arbiter_ingress_pop_o[h] |-> tracker_arbiter_entry_ok_i[h]);
+    a_pop_registered_ok :
+    assert property (arbiter_ingress_pop_o[h] |-> max_ok_q[h] && hazard_ready_q && !hold_q);
+    a_pop_back_to_back_more :
+    assert property (arbiter_ingress_pop_o[h] && pop_q[h] |-> more_q[h]);
+    a_pop_replay_gate :
+    assert property (arbiter_ingress_pop_o[h] && replay_active_q |->
+                     gate_match_q[h] && pop_q == '0);
+    a_grant_host_class :
+    assert property (granted_q[h] |-> arbiter_grant_o.first_class == min_ok_qq[h]);
+  end
+
+  // eligibility of a log grant
+  a_log_eligible :
+  assert property (arbiter_log_grant_o |->
+                   tracker_arbiter_log_entry_ok_i && log_arbiter_request_i && hazard_ready_q);
+  a_log_grant :
+  assert property (granted_q[NUM_HOSTS] |->
+                   arbiter_grant_o.seq == '0 && arbiter_grant_o.first_class == urgent_qq);
+
+  a_replay_grant :
+  assert property (arbiter_replay_grant_o == (replay_active_q && arbiter_ingress_pop_o != '0));
+
+  // first class ahead, and no idle cycle while anyone is eligible
+  a_first_class_ahead :
+  assert property (first_waiting != '0 |-> first_valid);
+  a_work_conserving :
+  assert property (pick_candidate != '0 |-> arbiter_tracker_alloc_o);
+  a_grant_candidate :
+  assert property ((granted & ~pick_candidate) == '0);
+
+  // commit sequence
+  logic [SEQ_W-1:0] expected_seq_q;
+  logic             host_grant;
+
+  assign host_grant = arbiter_grant_o.valid && (arbiter_grant_o.requester != LOG_ID);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_seq_q <= '0;
+    end else if (host_grant) begin
+      expected_seq_q <= expected_seq_q + 1'b1;
+    end
+  end
+
+  a_seq_next :
+  assert property (host_grant |-> arbiter_grant_o.seq == expected_seq_q);
+
+  // second-class in flight: counted at the pick, limited by the limit of the cycle before it
+  logic [INFLIGHT_W:0] done_count;
+  logic [INFLIGHT_W:0] inflight_ceiling;
+  logic                second_granted_q;
+
+  assign done_count = (INFLIGHT_W + 1)'(tracker_arbiter_second_done_i[0]) +
+      (INFLIGHT_W + 1)'(tracker_arbiter_second_done_i[1]);
+  assign inflight_ceiling = (INFLIGHT_W + 1)'(inflight_q) + (INFLIGHT_W + 1)'(second_granted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_granted_q <= 1'b0;
+    end else begin
+      second_granted_q <= second_granted;
+    end
+  end
+
+  a_inflight_no_underflow :
+  assert property (done_count <= inflight_ceiling);
+  a_inflight_rise_within_limit :
+  assert property (second_granted_q |-> inflight_q <= limit_qq);
+  a_second_grant_room :
+  assert property (arbiter_grant_o.valid && !arbiter_grant_o.first_class |->
+                   inflight_qq < limit_qq);
+
+  // coverage
+  c_back_to_back :
+  cover property ((arbiter_ingress_pop_o & pop_q) != '0);
+  c_first_class :
+  cover property (arbiter_tracker_alloc_o && first_valid);
+  c_log_grant :
+  cover property (arbiter_log_grant_o);
+  c_replay_grant :
+  cover property (arbiter_replay_grant_o);
+  c_inflight_full :
+  cover property (inflight_q == regs_arbiter_inflight_limit_i);
+
+endmodule
+
+bind edg_arbiter edg_arbiter_sva #(
+    .NUM_HOSTS(NUM_HOSTS)
+) u_arbiter_sva (
+    .clk                              (clk),
+    .rst_n                            (rst_n),
+    .ingress_arbiter_head_i           (ingress_arbiter_head_i),
+    .arbiter_ingress_pop_o            (arbiter_ingress_pop_o),
+    .qos_arbiter_min_ok_i             (qos_arbiter_min_ok_i),
+    .qos_arbiter_max_ok_i             (qos_arbiter_max_ok_i),
+    .tracker_arbiter_entry_ok_i       (tracker_arbiter_entry_ok_i),
+    .tracker_arbiter_log_entry_ok_i   (tracker_arbiter_log_entry_ok_i),
+    .tracker_arbiter_free_entry_i     (tracker_arbiter_free_entry_i),
+    .hazard_arbiter_ready_i           (hazard_arbiter_ready_i),
+    .tracker_arbiter_second_done_i    (tracker_arbiter_second_done_i),
+    .regs_arbiter_inflight_limit_i    (regs_arbiter_inflight_limit_i),
+    .log_arbiter_request_i            (log_arbiter_request_i),
+    .log_arbiter_urgent_i             (log_arbiter_urgent_i),
+    .log_arbiter_hold_i               (log_arbiter_hold_i),
+    .log_arbiter_header_i             (log_arbiter_header_i),
+    .arbiter_log_grant_o              (arbiter_log_grant_o),
+    .replay_arbiter_active_i          (replay_arbiter_active_i),
+    .replay_arbiter_valid_i           (replay_arbiter_valid_i),
+    .replay_arbiter_host_i            (replay_arbiter_host_i),
+    .replay_arbiter_opcode_i          (replay_arbiter_opcode_i),
+    .replay_arbiter_line_i            (replay_arbiter_line_i),
+    .arbiter_replay_grant_o           (arbiter_replay_grant_o),
+    .arbiter_tracker_alloc_o          (arbiter_tracker_alloc_o),
+    .arbiter_tracker_alloc_requester_o(arbiter_tracker_alloc_requester_o),
+    .arbiter_grant_o                  (arbiter_grant_o),
+    .pick_candidate                   (pick_candidate),
+    .first_class_q                    (first_class_q),
+    .pick                             (pick),
+    .first_valid                      (first_valid),
+    .inflight_q                       (inflight_q)
+);
