@@ -11,7 +11,7 @@ SIM_FILE_LIST_FLAG := -f
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
 # the runner fills {seed}, {params} and {plusargs} itself
-SIM_TEST_TEMPLATE = poppy sim -f rtl/edg.f -f rtl/checkers.f -f dv/tb/tb.f $(TB_C_SOURCES) --top tb_edg --seed {seed} --two-state=random:{seed} --two-state-module edg_top {params} {plusargs}
+SIM_TEST_TEMPLATE = poppy sim -f dv/tb/tb.f -f rtl/checkers.f $(TB_C_SOURCES) --top tb_edg --seed {seed} --two-state=random:{seed} --two-state-module edg_top {params} {plusargs}
 SIM_PARAM_FORMAT = -G{name}={value}
 
 # chip rules: no latch, loop, undriven or multiply driven net
