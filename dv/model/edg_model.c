@@ -1,0 +1,1168 @@
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "edg_regs.h"
+
+/* some simulators build this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define LINE_WORDS 16
+#define MAX_ERROR_PRINTS 40
+#define RNG_STREAMS 64
+#define LINE_BUCKETS (1u << 16)
+#define ID_COUNT 256
+
+enum { INJECT_NONE = 0, INJECT_SLVERR = 1, INJECT_DECERR = 2, INJECT_POISON = 3, INJECT_EXOKAY = 4 };
+enum { CMD_READ = 0, CMD_WRITE = 1 };
+
+/* random numbers */
+
+static uint64_t mix64(uint64_t x)
+{
+  x += 0x9E3779B97F4A7C15ull;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+  return x ^ (x >> 31);
+}
+
+static uint64_t rng_state[RNG_STREAMS];
+
+static uint32_t rng_next(int stream)
+{
+  uint64_t *state = &rng_state[(unsigned)stream % RNG_STREAMS];
+  *state += 0x9E3779B97F4A7C15ull;
+  return (uint32_t)(mix64(*state) >> 16);
+}
+
+/* model state */
+
+typedef struct mapping {
+  int valid;
+  int read;
+  int write;
+  uint32_t pool_extent;
+  int64_t dead_cycle;
+} mapping_t;
+
+typedef struct snapshot {
+  uint32_t data[LINE_WORDS];
+  int poison;
+  int resp;
+  int returned;
+  uint64_t version;
+  int64_t cycle;
+  struct snapshot *next;
+} snapshot_t;
+
+struct request;
+
+typedef struct line {
+  uint64_t pool;
+  uint32_t data[LINE_WORDS];
+  int poison;
+  uint64_t version;
+  int inflight;
+  int inject;
+  snapshot_t *snapshots;
+  int snapshot_count;
+  struct request **pending;
+  int pending_count;
+  int pending_size;
+  uint64_t last_write[EDG_MAX_HOSTS];
+  int64_t completed_at;
+  struct line *next;
+} line_t;
+
+typedef struct candidate {
+  int status;
+  uint64_t pool;
+  int channel;
+  uint64_t channel_line;
+  mapping_t *mapping;
+  line_t *line;
+} candidate_t;
+
+typedef struct request {
+  uint64_t uid;
+  int host;
+  int tag;
+  int op;
+  uint64_t host_line;
+  uint64_t mask;
+  uint32_t data[LINE_WORDS];
+  int poison;
+  int candidate_count;
+  candidate_t candidate[2];
+  int issued;
+  int completed;
+  int bresp;
+  uint64_t prev_write;
+  uint64_t next_write;
+  int orphan;
+  int64_t sent;
+} request_t;
+
+typedef struct command {
+  int kind;
+  int id;
+  line_t *line;
+  int64_t ready;
+  int has_data;
+  int resp;
+  int user;
+  uint32_t data[LINE_WORDS];
+  request_t *write;
+  snapshot_t *snapshot;
+  struct command *next;
+} command_t;
+
+typedef struct beat {
+  int id;
+  int resp;
+  int user;
+  uint32_t data[LINE_WORDS];
+  line_t *line;
+  snapshot_t *snapshot;
+  request_t *write;
+  struct beat *next;
+} beat_t;
+
+typedef struct channel {
+  command_t *commands;
+  command_t *aw_waiting[ID_COUNT * 2];
+  int aw_first, aw_count;
+  beat_t *r_head, *r_tail;
+  beat_t *b_head, *b_tail;
+  int id_busy[ID_COUNT];
+  line_t *id_line[ID_COUNT];
+  int64_t hold_until;
+  uint64_t read_beats, write_beats, mem_errors, poison_beats, commands_seen;
+} channel_t;
+
+static int num_hosts = EDG_MAX_HOSTS;
+static int num_channels = EDG_MAX_CHANNELS;
+static int channel_bits;
+static int num_trackers;
+static uint64_t seed;
+static int errors;
+static int trace_base;
+
+static int mem_latency = 100;
+static int mem_jitter = 0;
+static int mem_stall_permille = 0;
+static int mem_gap_permille = 0;
+
+static line_t *line_table[LINE_BUCKETS];
+static mapping_t *extent_map[EDG_MAX_HOSTS][EDG_EXTENTS];
+static mapping_t *extent_next[EDG_MAX_HOSTS];
+static int extent_pending_index = -1;
+static int extent_pending_owners;
+static int extent_pending_cmd;
+static request_t *tag_table[EDG_MAX_HOSTS][EDG_TAGS];
+static channel_t channels[EDG_MAX_CHANNELS];
+
+static uint64_t next_uid = 1;
+static uint64_t *write_version;
+static size_t write_version_size;
+
+#define GAP_BINS 16
+static uint64_t same_line_gap[GAP_BINS];
+
+static uint64_t host_requests[EDG_MAX_HOSTS];
+static uint64_t host_responses[EDG_MAX_HOSTS];
+static uint64_t host_errors[EDG_MAX_HOSTS];
+static uint64_t load_class_count[EDG_MAX_HOSTS][4];
+
+static double share_weight[EDG_MAX_HOSTS];
+static double share_ceiling[EDG_MAX_HOSTS];
+static double share_result[EDG_MAX_HOSTS];
+
+static void fail(int64_t cycle, const char *format, ...)
+{
+  va_list args;
+  errors++;
+  if (errors > MAX_ERROR_PRINTS) return;
+  printf("MODEL ERROR at cycle %lld: ", (long long)cycle);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+  fflush(stdout);
+}
+
+static void *checked_alloc(size_t size)
+{
+  void *pointer = calloc(1, size);
+  if (!pointer) {
+    fprintf(stderr, "model: out of memory\n");
+    exit(2);
+  }
+  return pointer;
+}
+
+/* header values for the testbench */
+
+typedef struct {
+  const char *name;
+  uint32_t value;
+} header_value_t;
+
+#define H(x) {#x, (uint32_t)(x)}
+static const header_value_t header_values[] = {
+  H(EDG_ID_VALUE), H(EDG_MAX_OUTSTANDING), H(EDG_RSP_CREDIT_MAX), H(EDG_READ_SHARE), H(EDG_WRITE_SHARE),
+  H(EDG_OP_RD), H(EDG_OP_WR), H(EDG_OP_WRM),
+  H(EDG_RSP_DATA), H(EDG_RSP_CMP), H(EDG_RSP_ERR),
+  H(EDG_ERR_NONE), H(EDG_ERR_UNMAPPED), H(EDG_ERR_NO_RIGHT), H(EDG_ERR_TRACE), H(EDG_ERR_SLVERR), H(EDG_ERR_DECERR),
+  H(EDG_FATAL_NONE), H(EDG_FATAL_CREDIT), H(EDG_FATAL_OPCODE), H(EDG_FATAL_TAG_BUSY), H(EDG_FATAL_OUTSTANDING),
+  H(EDG_FATAL_RSP_CREDIT), H(EDG_FATAL_LINK_DOWN), H(EDG_FATAL_RSP_TIMEOUT),
+  H(EDG_EXT_CMD_ADD), H(EDG_EXT_CMD_RELEASE),
+  H(EDG_EXT_STATUS_OK), H(EDG_EXT_STATUS_BUSY_MAP), H(EDG_EXT_STATUS_TRACE), H(EDG_EXT_STATUS_NOT_VALID),
+  H(EDG_EXT_STATUS_NO_OWNER), H(EDG_EXT_STATUS_NOT_READY),
+  H(EDG_EXTENT_INDEX_SHIFT), H(EDG_EXTENT_OFFSET_MASK), H(EDG_MAP_CLEAR_CYCLES), H(EDG_RATE_ONE_LINE),
+  H(EDG_AXI_LEN_SINGLE), H(EDG_AXI_SIZE_LINE), H(EDG_AXI_BURST_INCR),
+  H(EDG_AXI_RESP_OKAY), H(EDG_AXI_RESP_EXOKAY), H(EDG_AXI_RESP_SLVERR), H(EDG_AXI_RESP_DECERR),
+  H(EDG_STATUS_RESET), H(EDG_IRQ_STATUS_RESET), H(EDG_IRQ_ENABLE_RESET), H(EDG_TRACE_BASE_RESET),
+  H(EDG_EXT_OWNERS_RESET), H(EDG_EXT_ENTRY_RESET), H(EDG_EXT_STATUS_RESET), H(EDG_HOST_MIN_RATE_RESET),
+  H(EDG_HOST_STATUS_RESET), H(EDG_HOST_ERR_LOG_RESET), H(EDG_COUNTER_RESET), H(EDG_TIME_BITS),
+  H(EDG_REG_ID), H(EDG_REG_BUILD), H(EDG_REG_COMMIT), H(EDG_REG_STATUS), H(EDG_REG_IRQ_STATUS),
+  H(EDG_REG_IRQ_ENABLE), H(EDG_REG_INFLIGHT_LIMIT), H(EDG_REG_RSP_TIMEOUT), H(EDG_REG_TRACE_BASE),
+  H(EDG_REG_TIME_LO), H(EDG_REG_TIME_HI), H(EDG_REG_EXT_OWNERS), H(EDG_REG_EXT_ENTRY), H(EDG_REG_EXT_CMD),
+  H(EDG_REG_EXT_STATUS),
+  H(EDG_HREG_CTRL), H(EDG_HREG_WEIGHT), H(EDG_HREG_MAX_RATE), H(EDG_HREG_MAX_DEPTH), H(EDG_HREG_MIN_DEPTH),
+  H(EDG_HREG_TRACKER), H(EDG_HREG_CREDITS), H(EDG_HREG_STATUS), H(EDG_HREG_MIN_RATE), H(EDG_HREG_ERR_LOG),
+  H(EDG_HREG_REQ_COUNT), H(EDG_HREG_RSP_COUNT), H(EDG_HREG_ERR_COUNT),
+  H(EDG_CREG_GRANTS), H(EDG_CREG_READS), H(EDG_CREG_WRITES), H(EDG_CREG_MEM_ERRORS), H(EDG_CREG_POISON),
+  H(EDG_COMMIT_APPLY_MASK),
+  H(EDG_STATUS_INIT_DONE_MASK), H(EDG_STATUS_INIT_DONE_SHIFT), H(EDG_STATUS_EXT_BUSY_MASK),
+  H(EDG_STATUS_EXT_BUSY_SHIFT), H(EDG_STATUS_FATAL_HOSTS_MASK), H(EDG_STATUS_FATAL_HOSTS_SHIFT),
+  H(EDG_IRQ_EXTENT_DONE), H(EDG_IRQ_HOST_FATAL), H(EDG_IRQ_INIT_DONE), H(EDG_IRQ_MEM_ERROR), H(EDG_IRQ_ALL),
+  H(EDG_INFLIGHT_LIMIT_RESET), H(EDG_RSP_TIMEOUT_RESET),
+  H(EDG_EXT_OWNERS_SET_MASK), H(EDG_EXT_OWNERS_SET_SHIFT),
+  H(EDG_EXT_ENTRY_INDEX_MASK), H(EDG_EXT_ENTRY_INDEX_SHIFT), H(EDG_EXT_ENTRY_POOL_EXTENT_MASK),
+  H(EDG_EXT_ENTRY_POOL_EXTENT_SHIFT), H(EDG_EXT_ENTRY_READ_MASK), H(EDG_EXT_ENTRY_READ_SHIFT),
+  H(EDG_EXT_ENTRY_WRITE_MASK), H(EDG_EXT_ENTRY_WRITE_SHIFT),
+  H(EDG_EXT_CMD_OP_MASK), H(EDG_EXT_CMD_OP_SHIFT),
+  H(EDG_EXT_STATUS_BUSY_MASK), H(EDG_EXT_STATUS_BUSY_SHIFT), H(EDG_EXT_STATUS_DONE_MASK),
+  H(EDG_EXT_STATUS_DONE_SHIFT), H(EDG_EXT_STATUS_CODE_MASK), H(EDG_EXT_STATUS_CODE_SHIFT),
+  H(EDG_HOST_CTRL_RESTART_MASK), H(EDG_HOST_CTRL_RESTART_SHIFT),
+  H(EDG_HOST_WEIGHT_MASK), H(EDG_HOST_WEIGHT_SHIFT), H(EDG_HOST_WEIGHT_RESET),
+  H(EDG_HOST_MAX_RATE_MASK), H(EDG_HOST_MAX_RATE_SHIFT), H(EDG_HOST_MAX_RATE_RESET),
+  H(EDG_HOST_MAX_DEPTH_MASK), H(EDG_HOST_MAX_DEPTH_SHIFT), H(EDG_HOST_MAX_DEPTH_RESET),
+  H(EDG_HOST_MIN_DEPTH_MASK), H(EDG_HOST_MIN_DEPTH_SHIFT), H(EDG_HOST_MIN_DEPTH_RESET),
+  H(EDG_HOST_TRACKER_RESERVE_MASK), H(EDG_HOST_TRACKER_RESERVE_SHIFT),
+  H(EDG_HOST_TRACKER_CAP_MASK), H(EDG_HOST_TRACKER_CAP_SHIFT),
+  H(EDG_HOST_CREDITS_READ_MASK), H(EDG_HOST_CREDITS_READ_SHIFT), H(EDG_HOST_CREDITS_WRITE_MASK),
+  H(EDG_HOST_CREDITS_WRITE_SHIFT), H(EDG_HOST_CREDITS_MIN), H(EDG_HOST_CREDITS_MAX), H(EDG_HOST_CREDITS_RESET),
+  H(EDG_HOST_STATUS_FATAL_MASK), H(EDG_HOST_STATUS_FATAL_SHIFT), H(EDG_HOST_STATUS_ACTIVE_MASK),
+  H(EDG_HOST_STATUS_ACTIVE_SHIFT), H(EDG_HOST_STATUS_CAUSE_MASK), H(EDG_HOST_STATUS_CAUSE_SHIFT),
+  H(EDG_HOST_STATUS_OUTSTANDING_MASK), H(EDG_HOST_STATUS_OUTSTANDING_SHIFT),
+  H(EDG_HOST_MIN_RATE_MASK), H(EDG_HOST_MIN_RATE_SHIFT),
+  H(EDG_HOST_ERR_LOG_VALID_MASK), H(EDG_HOST_ERR_LOG_VALID_SHIFT), H(EDG_HOST_ERR_LOG_CODE_MASK),
+  H(EDG_HOST_ERR_LOG_CODE_SHIFT), H(EDG_HOST_ERR_LOG_TAG_MASK), H(EDG_HOST_ERR_LOG_TAG_SHIFT),
+  H(EDG_TRACE_BASE_EXTENT_MASK), H(EDG_RSP_TIMEOUT_CYCLES_MASK), H(EDG_INFLIGHT_LIMIT_MASK),
+};
+#undef H
+
+int edg_header(const char *name)
+{
+  for (size_t i = 0; i < sizeof(header_values) / sizeof(header_values[0]); i++)
+    if (strcmp(header_values[i].name, name) == 0) return (int)header_values[i].value;
+  fail(-1, "register header has no value named %s", name);
+  return 0;
+}
+
+int edg_host_reg(int host, int offset) { return (int)EDG_HOST_REG(host, offset); }
+int edg_channel_reg(int channel, int offset) { return (int)EDG_CHANNEL_REG(channel, offset); }
+int edg_host_min_rate_reg(int host, int channel) { return (int)EDG_HOST_REG(host, EDG_HREG_MIN_RATE_CHANNEL(channel)); }
+
+int edg_build_value(int hosts, int channel_count, int trackers, int records)
+{
+  return (int)EDG_BUILD_VALUE(hosts, channel_count, trackers, records);
+}
+
+int edg_tracker_reset(int trackers, int hosts) { return (int)EDG_HOST_TRACKER_RESET(trackers, hosts); }
+
+/* random numbers for the testbench */
+
+int edg_rand32(int stream) { return (int)rng_next(stream); }
+
+int edg_rand_below(int stream, int limit)
+{
+  if (limit <= 0) return 0;
+  return (int)(rng_next(stream) % (uint32_t)limit);
+}
+
+void edg_rand_line(int stream, uint32_t *data)
+{
+  for (int i = 0; i < LINE_WORDS; i++) data[i] = rng_next(stream);
+}
+
+/* addresses */
+
+static uint64_t low_mask(int bits) { return bits ? ((1ull << bits) - 1) : 0; }
+
+static int channel_of(uint64_t pool)
+{
+  uint64_t mask = low_mask(channel_bits);
+  return (int)((pool ^ (pool >> EDG_HASH_LOW_SHIFT) ^ (pool >> EDG_HASH_HIGH_SHIFT)) & mask);
+}
+
+static uint64_t channel_line_of(uint64_t pool) { return pool >> channel_bits; }
+
+static uint64_t pool_of(int channel, uint64_t channel_line)
+{
+  uint64_t mask = low_mask(channel_bits);
+  uint64_t low = ((uint64_t)channel ^ (channel_line >> (EDG_HASH_LOW_SHIFT - channel_bits)) ^
+                  (channel_line >> (EDG_HASH_HIGH_SHIFT - channel_bits))) & mask;
+  return (channel_line << channel_bits) | low;
+}
+
+int edg_channel_of(int64_t pool) { return channel_of((uint64_t)pool); }
+
+/* memory lines */
+
+static line_t *line_get(uint64_t pool)
+{
+  uint32_t bucket = (uint32_t)(mix64(pool) & (LINE_BUCKETS - 1));
+  for (line_t *line = line_table[bucket]; line; line = line->next)
+    if (line->pool == pool) return line;
+  line_t *line = (line_t *)checked_alloc(sizeof(line_t));
+  line->pool = pool;
+  for (int i = 0; i < LINE_WORDS; i++) line->data[i] = (uint32_t)mix64(seed ^ mix64(pool * 64 + (uint64_t)i));
+  line->next = line_table[bucket];
+  line_table[bucket] = line;
+  return line;
+}
+
+static void pending_add(line_t *line, request_t *request)
+{
+  for (int i = 0; i < line->pending_count; i++)
+    if (line->pending[i] == request) return;
+  if (line->pending_count == line->pending_size) {
+    line->pending_size = line->pending_size ? 2 * line->pending_size : 8;
+    line->pending = (request_t **)realloc(line->pending, sizeof(request_t *) * (size_t)line->pending_size);
+    if (!line->pending) exit(2);
+  }
+  line->pending[line->pending_count++] = request;
+}
+
+static void pending_remove(line_t *line, request_t *request)
+{
+  for (int i = 0; i < line->pending_count; i++)
+    if (line->pending[i] == request) {
+      line->pending[i] = line->pending[--line->pending_count];
+      return;
+    }
+}
+
+static void record_version(uint64_t uid, uint64_t version)
+{
+  if (uid >= write_version_size) {
+    size_t size = write_version_size ? write_version_size : 65536;
+    while (size <= uid) size *= 2;
+    write_version = (uint64_t *)realloc(write_version, size * sizeof(uint64_t));
+    if (!write_version) exit(2);
+    memset(write_version + write_version_size, 0, (size - write_version_size) * sizeof(uint64_t));
+    write_version_size = size;
+  }
+  write_version[uid] = version;
+}
+
+static uint64_t version_of(uint64_t uid) { return uid < write_version_size ? write_version[uid] : 0; }
+
+/* set-up */
+
+void edg_model_init(int run_seed, int hosts, int channel_count, int trackers)
+{
+  seed = mix64((uint64_t)(uint32_t)run_seed);
+  for (int i = 0; i < RNG_STREAMS; i++) rng_state[i] = mix64(seed + 0x1000u * (uint64_t)(i + 1));
+  num_hosts = hosts;
+  num_channels = channel_count;
+  num_trackers = trackers;
+  channel_bits = 0;
+  while ((1 << channel_bits) < channel_count) channel_bits++;
+  if ((1 << channel_bits) != channel_count || hosts > (int)EDG_MAX_HOSTS || channel_count > (int)EDG_MAX_CHANNELS)
+    fail(0, "unsupported build: %d hosts, %d channels", hosts, channel_count);
+}
+
+void edg_mem_config(int latency, int jitter, int stall_permille, int gap_permille)
+{
+  mem_latency = latency;
+  mem_jitter = jitter;
+  mem_stall_permille = stall_permille;
+  mem_gap_permille = gap_permille;
+}
+
+void edg_mem_hold(int channel, int64_t until) { channels[channel].hold_until = until; }
+
+void edg_mem_inject(int64_t pool, int kind) { line_get((uint64_t)pool)->inject = kind; }
+
+int edg_model_errors(void) { return errors; }
+
+
+/* extents */
+
+static int decode(int host, uint64_t host_line, int op, mapping_t *mapping, candidate_t *candidate)
+{
+  memset(candidate, 0, sizeof(*candidate));
+  candidate->mapping = mapping;
+  if (!mapping || !mapping->valid) return candidate->status = EDG_ERR_UNMAPPED;
+  if ((op == EDG_OP_RD && !mapping->read) || (op != EDG_OP_RD && !mapping->write))
+    return candidate->status = EDG_ERR_NO_RIGHT;
+  if (trace_base != 0 && (int)mapping->pool_extent >= trace_base) return candidate->status = EDG_ERR_TRACE;
+  candidate->pool = ((uint64_t)mapping->pool_extent << EDG_EXTENT_INDEX_SHIFT) | (host_line & EDG_EXTENT_OFFSET_MASK);
+  candidate->channel = channel_of(candidate->pool);
+  candidate->channel_line = channel_line_of(candidate->pool);
+  candidate->line = line_get(candidate->pool);
+  (void)host;
+  return candidate->status = EDG_ERR_NONE;
+}
+
+/* the status the extent command must report, with the change held until edg_model_ext_end */
+int edg_model_ext_begin(int cmd, int owners, int index, int pool_extent, int read, int write, int init_done,
+                        int64_t cycle)
+{
+  int host_mask = (1 << num_hosts) - 1;
+  owners &= host_mask;
+  if (!init_done) return EDG_EXT_STATUS_NOT_READY;
+  if (extent_pending_index >= 0) {
+    fail(cycle, "extent command issued while another is pending in the model");
+    return EDG_EXT_STATUS_NOT_READY;
+  }
+  if (owners == 0) return EDG_EXT_STATUS_NO_OWNER;
+  for (int h = 0; h < num_hosts; h++) {
+    if (!(owners >> h & 1)) continue;
+    mapping_t *current = extent_map[h][index];
+    int valid = current && current->valid;
+    if (cmd == EDG_EXT_CMD_ADD && valid) return EDG_EXT_STATUS_BUSY_MAP;
+    if (cmd == EDG_EXT_CMD_RELEASE && !valid) return EDG_EXT_STATUS_NOT_VALID;
+  }
+  if (cmd == EDG_EXT_CMD_ADD && trace_base != 0 && pool_extent >= trace_base) return EDG_EXT_STATUS_TRACE;
+  extent_pending_index = index;
+  extent_pending_owners = owners;
+  extent_pending_cmd = cmd;
+  for (int h = 0; h < num_hosts; h++) {
+    extent_next[h] = NULL;
+    if (!(owners >> h & 1) || cmd != EDG_EXT_CMD_ADD) continue;
+    mapping_t *mapping = (mapping_t *)checked_alloc(sizeof(mapping_t));
+    mapping->valid = 1;
+    mapping->read = read;
+    mapping->write = write;
+    mapping->pool_extent = (uint32_t)pool_extent;
+    mapping->dead_cycle = -1;
+    extent_next[h] = mapping;
+  }
+  return EDG_EXT_STATUS_OK;
+}
+
+/* the command has completed, and cycle is the earliest it can have done so */
+void edg_model_ext_end(int64_t cycle)
+{
+  if (extent_pending_index < 0) return;
+  for (int h = 0; h < num_hosts; h++) {
+    if (!(extent_pending_owners >> h & 1)) continue;
+    mapping_t *old = extent_map[h][extent_pending_index];
+    if (extent_pending_cmd == EDG_EXT_CMD_RELEASE && old) old->dead_cycle = cycle;
+    extent_map[h][extent_pending_index] = extent_next[h];
+  }
+  extent_pending_index = -1;
+}
+
+void edg_model_set_trace_base(int base) { trace_base = base; }
+
+int64_t edg_model_pool_line(int host, int64_t host_line)
+{
+  mapping_t *mapping = extent_map[host][(host_line >> EDG_EXTENT_INDEX_SHIFT) & EDG_EXTENT_INDEX_MASK];
+  if (!mapping || !mapping->valid) return -1;
+  return (int64_t)(((uint64_t)mapping->pool_extent << EDG_EXTENT_INDEX_SHIFT) | ((uint64_t)host_line & EDG_EXTENT_OFFSET_MASK));
+}
+
+/* requests at the host ports */
+
+void edg_model_request(int host, int tag, int op, int64_t host_line, int64_t mask, const svBitVecVal *data,
+                       int poison, int64_t cycle)
+{
+  if (tag_table[host][tag]) {
+    fail(cycle, "host %d reused busy tag %d (testbench fault)", host, tag);
+    return;
+  }
+  request_t *request = (request_t *)checked_alloc(sizeof(request_t));
+  request->uid = next_uid++;
+  request->host = host;
+  request->tag = tag;
+  request->op = op;
+  request->host_line = (uint64_t)host_line;
+  request->mask = op == EDG_OP_WR ? ~0ull : (uint64_t)mask;
+  request->poison = poison;
+  request->sent = cycle;
+  for (int i = 0; i < LINE_WORDS; i++) request->data[i] = data[i];
+  tag_table[host][tag] = request;
+  host_requests[host]++;
+
+  int index = (int)(((uint64_t)host_line >> EDG_EXTENT_INDEX_SHIFT) & EDG_EXTENT_INDEX_MASK);
+  decode(host, request->host_line, op, extent_map[host][index], &request->candidate[0]);
+  request->candidate_count = 1;
+  if (extent_pending_index == index && (extent_pending_owners >> host & 1)) {
+    decode(host, request->host_line, op, extent_next[host], &request->candidate[1]);
+    request->candidate_count = 2;
+  }
+
+  for (int c = 0; c < request->candidate_count; c++) {
+    line_t *line = request->candidate[c].line;
+    if (!line) continue;
+    if (op == EDG_OP_RD) {
+      request->prev_write = line->last_write[host];
+    } else {
+      for (int i = 0; i < line->pending_count; i++) {
+        request_t *other = line->pending[i];
+        if (other->host == host && other->op == EDG_OP_RD && !other->orphan && other->next_write == 0)
+          other->next_write = request->uid;
+      }
+      line->last_write[host] = request->uid;
+    }
+    pending_add(line, request);
+  }
+}
+
+static void request_free(request_t *request)
+{
+  for (int c = 0; c < request->candidate_count; c++)
+    if (request->candidate[c].line) pending_remove(request->candidate[c].line, request);
+  if (tag_table[request->host][request->tag] == request) tag_table[request->host][request->tag] = NULL;
+  free(request);
+}
+
+static int candidate_allows(const request_t *request, int status)
+{
+  for (int c = 0; c < request->candidate_count; c++)
+    if (request->candidate[c].status == status) return 1;
+  return 0;
+}
+
+static int same_data(const uint32_t *a, const uint32_t *b)
+{
+  return memcmp(a, b, LINE_WORDS * sizeof(uint32_t)) == 0;
+}
+
+static int check_read_order(request_t *request, snapshot_t *snapshot, int64_t cycle)
+{
+  if (request->prev_write) {
+    uint64_t version = version_of(request->prev_write);
+    if (version == 0 || version > snapshot->version) {
+      fail(cycle, "host %d tag %d read line 0x%llx before the host's earlier write reached memory", request->host,
+           request->tag, (unsigned long long)request->host_line);
+      return 0;
+    }
+  }
+  if (request->next_write) {
+    uint64_t version = version_of(request->next_write);
+    if (version != 0 && version <= snapshot->version) {
+      fail(cycle, "host %d tag %d read line 0x%llx after the host's later write reached memory", request->host,
+           request->tag, (unsigned long long)request->host_line);
+      return 0;
+    }
+  }
+  return 1;
+}
+
+static snapshot_t *claim_snapshot(line_t *line, int resp, const uint32_t *data, int poison, int compare_data)
+{
+  snapshot_t **link = &line->snapshots;
+  for (snapshot_t *snapshot = line->snapshots; snapshot; link = &snapshot->next, snapshot = snapshot->next) {
+    int given = snapshot->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : snapshot->resp;
+    if (!snapshot->returned || given != resp) continue;
+    if (compare_data && (snapshot->poison != poison || !same_data(snapshot->data, data))) continue;
+    *link = snapshot->next;
+    line->snapshot_count--;
+    return snapshot;
+  }
+  return NULL;
+}
+
+void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, int poison, int error,
+                        int load_class, int64_t cycle)
+{
+  request_t *request = tag_table[host][tag];
+  if (!request) {
+    fail(cycle, "host %d got a response with tag %d, which has no outstanding request", host, tag);
+    return;
+  }
+  host_responses[host]++;
+  load_class_count[host][load_class & 3]++;
+  if (opcode == EDG_RSP_ERR) host_errors[host]++;
+
+  if (opcode == EDG_RSP_ERR && (error == EDG_ERR_UNMAPPED || error == EDG_ERR_NO_RIGHT || error == EDG_ERR_TRACE)) {
+    if (!candidate_allows(request, error))
+      fail(cycle, "host %d tag %d line 0x%llx: ERR %d, the map gives %d", host, tag,
+           (unsigned long long)request->host_line, error, request->candidate[0].status);
+    else if (request->issued)
+      fail(cycle, "host %d tag %d: ERR %d for a request that reached memory", host, tag, error);
+    request_free(request);
+    return;
+  }
+
+  if (!candidate_allows(request, EDG_ERR_NONE)) {
+    fail(cycle, "host %d tag %d line 0x%llx: response opcode %d error %d, expected ERR %d", host, tag,
+         (unsigned long long)request->host_line, opcode, error, request->candidate[0].status);
+    request_free(request);
+    return;
+  }
+
+  int expected_resp = EDG_AXI_RESP_OKAY;
+  if (opcode == EDG_RSP_ERR && error == EDG_ERR_SLVERR) expected_resp = EDG_AXI_RESP_SLVERR;
+  else if (opcode == EDG_RSP_ERR && error == EDG_ERR_DECERR) expected_resp = EDG_AXI_RESP_DECERR;
+  else if (opcode == EDG_RSP_ERR) {
+    fail(cycle, "host %d tag %d: unknown error code %d", host, tag, error);
+    request_free(request);
+    return;
+  }
+
+  if (request->op == EDG_OP_RD) {
+    if (opcode == EDG_RSP_CMP) {
+      fail(cycle, "host %d tag %d: CMP for a read", host, tag);
+      request_free(request);
+      return;
+    }
+    uint32_t words[LINE_WORDS];
+    for (int i = 0; i < LINE_WORDS; i++) words[i] = data[i];
+    snapshot_t *snapshot = NULL;
+    candidate_t *used = NULL;
+    for (int c = 0; c < request->candidate_count && !snapshot; c++) {
+      if (request->candidate[c].status != EDG_ERR_NONE) continue;
+      snapshot = claim_snapshot(request->candidate[c].line, expected_resp, words, poison, opcode == EDG_RSP_DATA);
+      used = &request->candidate[c];
+    }
+    if (!snapshot) {
+      if (opcode == EDG_RSP_DATA)
+        fail(cycle, "host %d tag %d line 0x%llx: DATA (word0 0x%08x poison %d) is no value memory returned to a read of that line",
+             host, tag, (unsigned long long)request->host_line, words[0], poison);
+      else
+        fail(cycle, "host %d tag %d line 0x%llx: ERR %d without a matching memory error", host, tag,
+             (unsigned long long)request->host_line, error);
+    } else {
+      check_read_order(request, snapshot, cycle);
+      if (used->mapping && used->mapping->dead_cycle >= 0 && snapshot->cycle >= used->mapping->dead_cycle)
+        fail(cycle, "host %d tag %d: read reached memory at cycle %lld, after its extent release completed at %lld",
+             host, tag, (long long)snapshot->cycle, (long long)used->mapping->dead_cycle);
+      free(snapshot);
+    }
+  } else {
+    if (opcode == EDG_RSP_DATA) fail(cycle, "host %d tag %d: DATA for a write", host, tag);
+    else if (!request->completed)
+      fail(cycle, "host %d tag %d: write answered before its B at memory", host, tag);
+    else if (request->bresp != expected_resp)
+      fail(cycle, "host %d tag %d: write answered with opcode %d error %d, memory gave BRESP %d", host, tag,
+           opcode, error, request->bresp);
+  }
+  request_free(request);
+}
+
+void edg_model_host_down(int host, int64_t cycle)
+{
+  for (int tag = 0; tag < (int)EDG_TAGS; tag++) {
+    request_t *request = tag_table[host][tag];
+    if (!request) continue;
+    request->orphan = 1;
+    tag_table[host][tag] = NULL;
+    int on_line = 0;
+    for (int c = 0; c < request->candidate_count; c++) {
+      line_t *line = request->candidate[c].line;
+      if (!line) continue;
+      on_line = 1;
+
+      /* a restart waits for every processed request, and a discarded one never reaches memory */
+      line->last_write[host] = 0;
+    }
+    if (!on_line) free(request);
+  }
+  (void)cycle;
+}
+
+/* memory side */
+
+static command_t *command_new(int channel, int kind, int id, line_t *line, int64_t cycle)
+{
+  command_t *command = (command_t *)checked_alloc(sizeof(command_t));
+  command->kind = kind;
+  command->id = id;
+  command->line = line;
+  command->ready = cycle + mem_latency + (mem_jitter ? (int64_t)(rng_next(56 + channel) % (uint32_t)(mem_jitter + 1)) : 0);
+  return command;
+}
+
+static void command_append(channel_t *channel, command_t *command)
+{
+  command_t **link = &channel->commands;
+  while (*link) link = &(*link)->next;
+  *link = command;
+}
+
+static line_t *accept_address(int channel_index, int id, int64_t address, int len, int size, int burst,
+                              int64_t cycle, const char *kind)
+{
+  channel_t *channel = &channels[channel_index];
+  if (len != (int)EDG_AXI_LEN_SINGLE || size != (int)EDG_AXI_SIZE_LINE || burst != (int)EDG_AXI_BURST_INCR)
+    fail(cycle, "channel %d %s id %d: len %d size %d burst %d", channel_index, kind, id, len, size, burst);
+  if ((uint64_t)address & 0x3F) fail(cycle, "channel %d %s id %d: address 0x%llx is not line aligned", channel_index,
+                                     kind, id, (unsigned long long)address);
+  uint64_t channel_line = (uint64_t)address >> EDG_LINE_SHIFT;
+  if (channel_line >> (EDG_POOL_LINE_BITS - channel_bits))
+    fail(cycle, "channel %d %s id %d: address 0x%llx is beyond the channel", channel_index, kind, id,
+         (unsigned long long)address);
+  if (channel->id_busy[id]) fail(cycle, "channel %d %s reuses id %d while it is outstanding", channel_index, kind, id);
+  channel->id_busy[id] = 1;
+  channel->commands_seen++;
+  line_t *line = line_get(pool_of(channel_index, channel_line));
+  channel->id_line[id] = line;
+  if (line->inflight)
+    fail(cycle, "channel %d %s id %d to pool line 0x%llx while an earlier command to that line is outstanding",
+         channel_index, kind, id, (unsigned long long)line->pool);
+  line->inflight++;
+
+  /* how soon a same-line command followed the completion of the one before it */
+  if (line->completed_at > 0 && cycle - line->completed_at < GAP_BINS) same_line_gap[cycle - line->completed_at]++;
+  return line;
+}
+
+static int mapping_live(const candidate_t *candidate, int64_t cycle)
+{
+  return candidate->mapping && (candidate->mapping->dead_cycle < 0 || cycle < candidate->mapping->dead_cycle);
+}
+
+static candidate_t *candidate_on(request_t *request, line_t *line)
+{
+  for (int c = 0; c < request->candidate_count; c++)
+    if (request->candidate[c].line == line && request->candidate[c].status == EDG_ERR_NONE) return &request->candidate[c];
+  return NULL;
+}
+
+void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, int burst, int64_t cycle)
+{
+  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AR");
+  int live = 0, dead = 0;
+  for (int i = 0; i < line->pending_count; i++) {
+    request_t *request = line->pending[i];
+    candidate_t *candidate = candidate_on(request, line);
+    if (request->op != EDG_OP_RD || !candidate) continue;
+    if (mapping_live(candidate, cycle)) live++;
+    else dead++;
+  }
+  if (live + dead <= line->snapshot_count)
+    fail(cycle, "channel %d AR id %d to pool line 0x%llx, which no outstanding read needs", channel_index, id,
+         (unsigned long long)line->pool);
+  else if (live == 0)
+    fail(cycle, "channel %d AR id %d to pool line 0x%llx after the release of its extent completed", channel_index,
+         id, (unsigned long long)line->pool);
+
+  snapshot_t *snapshot = (snapshot_t *)checked_alloc(sizeof(snapshot_t));
+  memcpy(snapshot->data, line->data, sizeof(snapshot->data));
+  snapshot->poison = line->poison || line->inject == INJECT_POISON;
+  snapshot->resp = line->inject == INJECT_SLVERR   ? (int)EDG_AXI_RESP_SLVERR
+                   : line->inject == INJECT_DECERR ? (int)EDG_AXI_RESP_DECERR
+                   : line->inject == INJECT_EXOKAY ? (int)EDG_AXI_RESP_EXOKAY
+                                                   : (int)EDG_AXI_RESP_OKAY;
+  snapshot->version = line->version;
+  snapshot->cycle = cycle;
+  snapshot->next = line->snapshots;
+  line->snapshots = snapshot;
+  line->snapshot_count++;
+
+  command_t *command = command_new(channel_index, CMD_READ, id, line, cycle);
+  command->snapshot = snapshot;
+  command->has_data = 1;
+  command_append(&channels[channel_index], command);
+}
+
+void edg_mem_aw(int channel_index, int id, int64_t address, int len, int size, int burst, int64_t cycle)
+{
+  channel_t *channel = &channels[channel_index];
+  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AW");
+  int candidates = 0;
+  for (int i = 0; i < line->pending_count; i++) {
+    request_t *request = line->pending[i];
+    candidate_t *candidate = candidate_on(request, line);
+    if (request->op != EDG_OP_RD && candidate && !request->issued && mapping_live(candidate, cycle)) candidates++;
+  }
+  if (candidates == 0)
+    fail(cycle, "channel %d AW id %d to pool line 0x%llx, which no outstanding write to a live extent needs",
+         channel_index, id, (unsigned long long)line->pool);
+  command_t *command = command_new(channel_index, CMD_WRITE, id, line, cycle);
+  command_append(channel, command);
+  if (channel->aw_count == ID_COUNT * 2) {
+    fail(cycle, "channel %d has too many AW without W", channel_index);
+    return;
+  }
+  channel->aw_waiting[(channel->aw_first + channel->aw_count++) % (ID_COUNT * 2)] = command;
+}
+
+static int byte_of(const uint32_t *words, int index) { return (int)(words[index / 4] >> (8 * (index % 4)) & 0xFF); }
+
+static int enabled_bytes_equal(const uint32_t *a, const uint32_t *b, uint64_t mask)
+{
+  for (int i = 0; i < (int)EDG_LINE_BYTES; i++)
+    if ((mask >> i & 1) && byte_of(a, i) != byte_of(b, i)) return 0;
+  return 1;
+}
+
+void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int last, int user, int64_t cycle)
+{
+  channel_t *channel = &channels[channel_index];
+  uint64_t mask = (uint64_t)strobe;
+  uint32_t words[LINE_WORDS];
+  for (int i = 0; i < LINE_WORDS; i++) words[i] = data[i];
+  channel->write_beats++;
+  if (!last) fail(cycle, "channel %d W beat without WLAST", channel_index);
+  if (channel->aw_count == 0) {
+    fail(cycle, "channel %d W beat before its AW", channel_index);
+    return;
+  }
+  command_t *command = channel->aw_waiting[channel->aw_first];
+  channel->aw_first = (channel->aw_first + 1) % (ID_COUNT * 2);
+  channel->aw_count--;
+  line_t *line = command->line;
+
+  request_t *match = NULL;
+  for (int i = 0; i < line->pending_count; i++) {
+    request_t *request = line->pending[i];
+    candidate_t *candidate = candidate_on(request, line);
+    if (request->op == EDG_OP_RD || !candidate || request->issued) continue;
+    if (request->mask != mask || request->poison != user || !enabled_bytes_equal(request->data, words, mask)) continue;
+    if (!match || request->uid < match->uid) match = request;
+  }
+  if (!match) {
+    fail(cycle, "channel %d W for id %d pool line 0x%llx (strobe 0x%016llx word0 0x%08x) matches no outstanding write",
+         channel_index, command->id, (unsigned long long)line->pool, (unsigned long long)mask, words[0]);
+  } else {
+    candidate_t *candidate = candidate_on(match, line);
+    if (!mapping_live(candidate, cycle))
+      fail(cycle, "host %d tag %d: write reached memory after its extent release completed", match->host, match->tag);
+    for (int i = 0; i < line->pending_count; i++) {
+      request_t *other = line->pending[i];
+      if (other != match && other->host == match->host && other->op != EDG_OP_RD && !other->issued &&
+          !other->orphan == !match->orphan && other->uid < match->uid && candidate_on(other, line)) {
+        fail(cycle, "host %d writes to pool line 0x%llx reached memory out of arrival order (tag %d before tag %d)",
+             match->host, (unsigned long long)line->pool, match->tag, other->tag);
+        break;
+      }
+    }
+    match->issued = 1;
+  }
+
+  line->version++;
+  if (match) record_version(match->uid, line->version);
+  command->write = match;
+  command->has_data = 1;
+  if (line->inject == INJECT_SLVERR) command->resp = EDG_AXI_RESP_SLVERR;
+  else if (line->inject == INJECT_DECERR) command->resp = EDG_AXI_RESP_DECERR;
+  else {
+    if (line->inject == INJECT_EXOKAY) command->resp = EDG_AXI_RESP_EXOKAY;
+    for (int i = 0; i < (int)EDG_LINE_BYTES; i++) {
+      if (!(mask >> i & 1)) continue;
+      uint32_t shift = 8u * (uint32_t)(i % 4);
+      line->data[i / 4] = (line->data[i / 4] & ~(0xFFu << shift)) | ((uint32_t)byte_of(words, i) << shift);
+    }
+
+    /* a partial write cannot repair the bytes it leaves, so it only ever sets the poison */
+    if (mask == ~0ull) line->poison = user;
+    else if (user) line->poison = 1;
+  }
+}
+
+static void beat_append(beat_t **head, beat_t **tail, beat_t *beat)
+{
+  if (*tail) (*tail)->next = beat;
+  else *head = beat;
+  *tail = beat;
+}
+
+/* one memory beat per cycle, the oldest command whose latency has passed */
+void edg_mem_tick(int channel_index, int64_t cycle)
+{
+  channel_t *channel = &channels[channel_index];
+  command_t **link = &channel->commands;
+  for (command_t *command = channel->commands; command; link = &command->next, command = command->next) {
+    if (command->ready > cycle || !command->has_data) continue;
+    *link = command->next;
+    beat_t *beat = (beat_t *)checked_alloc(sizeof(beat_t));
+    beat->id = command->id;
+    beat->line = command->line;
+    if (command->kind == CMD_READ) {
+      beat->resp = command->snapshot->resp;
+      beat->user = command->snapshot->poison;
+      memcpy(beat->data, command->snapshot->data, sizeof(beat->data));
+      beat->snapshot = command->snapshot;
+      beat_append(&channel->r_head, &channel->r_tail, beat);
+    } else {
+      beat->resp = command->resp;
+      beat->write = command->write;
+      beat_append(&channel->b_head, &channel->b_tail, beat);
+    }
+    free(command);
+    return;
+  }
+}
+
+int edg_mem_ready(int channel_index, int64_t cycle)
+{
+  if (cycle < channels[channel_index].hold_until) return 0;
+  if (mem_stall_permille && (int)(rng_next(44 + channel_index) % 1000u) < mem_stall_permille) return 0;
+  return 1;
+}
+
+int edg_mem_r_peek(int channel_index, int *id, svBitVecVal *data, int *resp, int *user)
+{
+  beat_t *beat = channels[channel_index].r_head;
+  if (!beat) return 0;
+  if (mem_gap_permille && (int)(rng_next(48 + channel_index) % 1000u) < mem_gap_permille) return 0;
+  *id = beat->id;
+  *resp = beat->resp;
+  *user = beat->user;
+  for (int i = 0; i < LINE_WORDS; i++) data[i] = beat->data[i];
+  return 1;
+}
+
+void edg_mem_r_pop(int channel_index, int64_t cycle)
+{
+  channel_t *channel = &channels[channel_index];
+  beat_t *beat = channel->r_head;
+  if (!beat) {
+    fail(cycle, "channel %d R handshake with no beat presented", channel_index);
+    return;
+  }
+  channel->r_head = beat->next;
+  if (!channel->r_head) channel->r_tail = NULL;
+  channel->id_busy[beat->id] = 0;
+  beat->line->inflight--;
+  beat->line->completed_at = cycle;
+  beat->snapshot->returned = 1;
+  channel->read_beats++;
+  if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
+  if (beat->user) channel->poison_beats++;
+  free(beat);
+}
+
+int edg_mem_b_peek(int channel_index, int *id, int *resp)
+{
+  beat_t *beat = channels[channel_index].b_head;
+  if (!beat) return 0;
+  if (mem_gap_permille && (int)(rng_next(52 + channel_index) % 1000u) < mem_gap_permille) return 0;
+  *id = beat->id;
+  *resp = beat->resp;
+  return 1;
+}
+
+void edg_mem_b_pop(int channel_index, int64_t cycle)
+{
+  channel_t *channel = &channels[channel_index];
+  beat_t *beat = channel->b_head;
+  if (!beat) {
+    fail(cycle, "channel %d B handshake with no beat presented", channel_index);
+    return;
+  }
+  channel->b_head = beat->next;
+  if (!channel->b_head) channel->b_tail = NULL;
+  channel->id_busy[beat->id] = 0;
+  beat->line->inflight--;
+  beat->line->completed_at = cycle;
+  if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
+  if (beat->write) {
+    beat->write->completed = 1;
+    beat->write->bresp = beat->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : beat->resp;
+  }
+  free(beat);
+}
+
+int64_t edg_mem_same_line_gap(int gap) { return gap >= 0 && gap < GAP_BINS ? (int64_t)same_line_gap[gap] : 0; }
+
+int edg_mem_aw_waiting(int channel_index) { return channels[channel_index].aw_count; }
+
+int64_t edg_mem_count(int channel_index, int which)
+{
+  channel_t *channel = &channels[channel_index];
+  switch (which) {
+    case 0: return (int64_t)channel->read_beats;
+    case 1: return (int64_t)channel->write_beats;
+    case 2: return (int64_t)channel->mem_errors;
+    case 3: return (int64_t)channel->poison_beats;
+    default: return (int64_t)channel->commands_seen;
+  }
+}
+
+int64_t edg_model_host_count(int host, int which)
+{
+  switch (which) {
+    case 0: return (int64_t)host_requests[host];
+    case 1: return (int64_t)host_responses[host];
+    case 2: return (int64_t)host_errors[host];
+    default: return (int64_t)load_class_count[host][(which - 3) & 3];
+  }
+}
+
+void edg_model_seed_line(int64_t pool, svBitVecVal *data)
+{
+  for (int i = 0; i < LINE_WORDS; i++) data[i] = (uint32_t)mix64(seed ^ mix64((uint64_t)pool * 64 + (uint64_t)i));
+}
+
+/* a reset of the block drops requests and memory traffic and keeps memory contents */
+
+static void channel_clear(channel_t *channel)
+{
+  while (channel->commands) {
+    command_t *command = channel->commands;
+    channel->commands = command->next;
+    free(command);
+  }
+  for (beat_t *beat = channel->r_head, *next; beat; beat = next) {
+    next = beat->next;
+    free(beat);
+  }
+  for (beat_t *beat = channel->b_head, *next; beat; beat = next) {
+    next = beat->next;
+    free(beat);
+  }
+  channel->r_head = channel->r_tail = NULL;
+  channel->b_head = channel->b_tail = NULL;
+  channel->aw_first = channel->aw_count = 0;
+  memset(channel->id_busy, 0, sizeof(channel->id_busy));
+  channel->hold_until = 0;
+}
+
+void edg_model_reset(int64_t cycle)
+{
+  request_t **doomed = NULL;
+  size_t doomed_count = 0, doomed_size = 0;
+  for (uint32_t bucket = 0; bucket < LINE_BUCKETS; bucket++) {
+    for (line_t *line = line_table[bucket]; line; line = line->next) {
+      for (int i = 0; i < line->pending_count; i++) {
+        request_t *request = line->pending[i];
+        if (request->orphan == 2) continue;
+        request->orphan = 2;
+        if (doomed_count == doomed_size) {
+          doomed_size = doomed_size ? 2 * doomed_size : 1024;
+          doomed = (request_t **)realloc(doomed, doomed_size * sizeof(request_t *));
+          if (!doomed) exit(2);
+        }
+        doomed[doomed_count++] = request;
+      }
+      line->pending_count = 0;
+      line->inflight = 0;
+      while (line->snapshots) {
+        snapshot_t *snapshot = line->snapshots;
+        line->snapshots = snapshot->next;
+        free(snapshot);
+      }
+      line->snapshot_count = 0;
+      memset(line->last_write, 0, sizeof(line->last_write));
+    }
+  }
+  for (int h = 0; h < (int)EDG_MAX_HOSTS; h++)
+    for (int t = 0; t < (int)EDG_TAGS; t++) {
+      request_t *request = tag_table[h][t];
+      tag_table[h][t] = NULL;
+      if (request && request->orphan != 2) free(request);
+    }
+  for (size_t i = 0; i < doomed_count; i++) free(doomed[i]);
+  free(doomed);
+  for (int c = 0; c < (int)EDG_MAX_CHANNELS; c++) channel_clear(&channels[c]);
+  for (int h = 0; h < (int)EDG_MAX_HOSTS; h++)
+    for (int e = 0; e < (int)EDG_EXTENTS; e++) {
+      if (extent_map[h][e]) extent_map[h][e]->dead_cycle = cycle;
+      extent_map[h][e] = NULL;
+    }
+  extent_pending_index = -1;
+  trace_base = 0;
+  memset(host_requests, 0, sizeof(host_requests));
+  memset(host_responses, 0, sizeof(host_responses));
+  memset(host_errors, 0, sizeof(host_errors));
+  for (int c = 0; c < (int)EDG_MAX_CHANNELS; c++) {
+    channels[c].read_beats = channels[c].write_beats = channels[c].mem_errors = 0;
+    channels[c].poison_beats = channels[c].commands_seen = 0;
+  }
+}
+
+/* end of test, with every request answered and memory idle */
+void edg_model_final(int64_t cycle)
+{
+  for (int h = 0; h < num_hosts; h++)
+    for (int t = 0; t < (int)EDG_TAGS; t++) {
+      request_t *request = tag_table[h][t];
+      if (request)
+        fail(cycle, "host %d tag %d (opcode %d line 0x%llx, sent at %lld) was never answered", h, t, request->op,
+             (unsigned long long)request->host_line, (long long)request->sent);
+    }
+  for (int c = 0; c < num_channels; c++) {
+    channel_t *channel = &channels[c];
+    if (channel->commands || channel->r_head || channel->b_head || channel->aw_count)
+      fail(cycle, "channel %d still has memory traffic at the end", c);
+  }
+}
+
+/* weighted shares with per-host ceilings, the excess shared by weight */
+
+void edg_share_set(int host, double weight, double ceiling)
+{
+  share_weight[host] = weight;
+  share_ceiling[host] = ceiling;
+}
+
+void edg_share_solve(int hosts, double capacity)
+{
+  int fixed[EDG_MAX_HOSTS] = {0};
+  double remaining = capacity;
+  for (int h = 0; h < hosts; h++) share_result[h] = 0.0;
+  for (int round = 0; round <= hosts; round++) {
+    double weight_sum = 0.0;
+    for (int h = 0; h < hosts; h++)
+      if (!fixed[h]) weight_sum += share_weight[h];
+    if (weight_sum <= 0.0) break;
+    int capped = 0;
+    for (int h = 0; h < hosts; h++) {
+      if (fixed[h]) continue;
+      double share = remaining * share_weight[h] / weight_sum;
+      if (share > share_ceiling[h]) {
+        share_result[h] = share_ceiling[h];
+        fixed[h] = 1;
+        capped = 1;
+      }
+    }
+    if (!capped) {
+      for (int h = 0; h < hosts; h++)
+        if (!fixed[h]) share_result[h] = remaining * share_weight[h] / weight_sum;
+      break;
+    }
+    remaining = capacity;
+    for (int h = 0; h < hosts; h++)
+      if (fixed[h]) remaining -= share_result[h];
+  }
+}
+
+double edg_share_get(int host) { return share_result[host]; }
+
+void edg_mem_report(void)
+{
+  for (int c = 0; c < num_channels; c++) {
+    channel_t *channel = &channels[c];
+    int commands = 0, waiting = 0, r_beats = 0, b_beats = 0;
+    for (command_t *command = channel->commands; command; command = command->next) {
+      commands++;
+      if (!command->has_data) waiting++;
+    }
+    for (beat_t *beat = channel->r_head; beat; beat = beat->next) r_beats++;
+    for (beat_t *beat = channel->b_head; beat; beat = beat->next) b_beats++;
+    printf("memory channel %d: %d commands queued (%d awaiting W), %d AW without W, %d R and %d B beats waiting\n", c,
+           commands, waiting, channel->aw_count, r_beats, b_beats);
+    if (channel->commands)
+      printf("memory channel %d: oldest command id %d kind %d ready at cycle %lld\n", c, channel->commands->id,
+             channel->commands->kind, (long long)channel->commands->ready);
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif

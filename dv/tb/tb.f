@@ -1,0 +1,10 @@
+-f rtl/edg.f
+-Iinclude
+dv/tb/edg_tb_pkg.sv
+dv/tb/edg_env.sv
+dv/tb/edg_tests.sv
+dv/tb/edg_host_if.sv
+dv/tb/edg_apb_if.sv
+dv/tb/edg_ctrl_if.sv
+dv/tb/edg_axi_memory.sv
+dv/tb/tb_edg.sv
