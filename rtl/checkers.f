@@ -1,0 +1,8 @@
+rtl/checkers/edg_arbiter_sva.sv
+rtl/checkers/edg_extent_table_sva.sv
+rtl/checkers/edg_hazard_sva.sv
+rtl/checkers/edg_ingress_sva.sv
+rtl/checkers/edg_qos_sva.sv
+rtl/checkers/edg_regs_sva.sv
+rtl/checkers/edg_response_sva.sv
+rtl/checkers/edg_tracker_sva.sv

@@ -1,0 +1,247 @@
+module edg_hazard_sva
+  import edg_pkg::*;
+#(
+    parameter  int unsigned TRACKERS = 192,
+    localparam int unsigned INDEX_W  = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         arbiter_hazard_grant_valid_i,
+    input logic      [TRACKER_ID_W-1:0] arbiter_hazard_grant_entry_i,
+    input logic      [ POOL_LINE_W-1:0] arbiter_hazard_grant_line_i,
+    input logic                         pipe_match_h1,
+    input logic                         order_turn,
+    input complete_t [             1:0] tracker_hazard_complete_i,
+    input issue_t                       hazard_tracker_issue_o,
+    input logic                         tracker_hazard_issue_ready_i,
+    input logic      [    TRACKERS-1:0] entry_valid_q,
+    input logic      [    TRACKERS-1:0] entry_youngest_q,
+    input logic      [    TRACKERS-1:0] entry_waiting_q,
+    input logic      [    TRACKERS-1:0] successor_valid_q,
+    input logic      [ POOL_LINE_W-1:0] entry_line_q                [TRACKERS],
+    input logic      [     INDEX_W-1:0] successor_entry_q           [TRACKERS],
+    input logic                         request_h2_valid_q,
+    // only the index bits are compared, because entries are below TRACKERS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [TRACKER_ID_W-1:0] request_h2_entry_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [    TRACKERS-1:0] predecessor_h2_q
+);
+
+  // The assertions are disabled through a copy of the reset, because the linter reports a
+  // net used both as an asynchronous reset and in a synchronous condition.
+  logic                checker_off;
+  logic [TRACKERS-1:0] issued_q;
+  logic [TRACKERS-1:0] issue_hit;
+  logic [TRACKERS-1:0] complete_hit;
+  logic                issue_fire;
+  logic                written_valid_q;
+  logic [ INDEX_W-1:0] written_entry_q;
+  logic                youngest_duplicate;
+  logic                line_issued_twice;
+  logic                successor_broken;
+  logic                grant_meets_completion;
+
+  assign checker_off = !rst_n;
+  assign issue_fire  = hazard_tracker_issue_o.valid && tracker_hazard_issue_ready_i;
+
+  always_comb begin
+    issue_hit    = '0;
+    complete_hit = '0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      issue_hit[i] = issue_fire && (hazard_tracker_issue_o.entry == TRACKER_ID_W'(i));
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (tracker_hazard_complete_i[k].valid &&
+            (tracker_hazard_complete_i[k].entry == TRACKER_ID_W'(i))) begin
+          complete_hit[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // entries issued and not completed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= (issued_q | issue_hit) & ~complete_hit;
+    end
+  end
+
+  // entry written as youngest in the previous cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid_q <= 1'b0;
+      written_entry_q <= '0;
+    end else begin
+      written_valid_q <= request_h2_valid_q;
+      written_entry_q <= request_h2_entry_q[INDEX_W-1:0];
+    end
+  end
+
+  // a youngest flag is only ever set by an H2 write, so checking each write suffices
+  always_comb begin
+    youngest_duplicate = 1'b0;
+    if (written_valid_q && entry_youngest_q[written_entry_q]) begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if ((INDEX_W'(i) != written_entry_q) && entry_valid_q[i] && entry_youngest_q[i] &&
+            (entry_line_q[i] == entry_line_q[written_entry_q])) begin
+          youngest_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    line_issued_twice = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (issue_fire && issued_q[i] && (entry_line_q[i] == hazard_tracker_issue_o.line)) begin
+        line_issued_twice = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    successor_broken = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (successor_valid_q[i] && (!entry_valid_q[i] ||
+          !entry_valid_q[successor_entry_q[i]] || !entry_waiting_q[successor_entry_q[i]])) begin
+        successor_broken = 1'b1;
+      end
+    end
+  end
+
+  // a grant in H1 meets the completion of an entry of its own line
+  always_comb begin
+    grant_meets_completion = 1'b0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (arbiter_hazard_grant_valid_i && tracker_hazard_complete_i[k].valid &&
+          (entry_line_q[tracker_hazard_complete_i[k].entry[INDEX_W-1:0]] ==
+           arbiter_hazard_grant_line_i)) begin
+        grant_meets_completion = 1'b1;
+      end
+    end
+  end
+
+  // inputs
+  a_grant_entry_range :
+  assert property (@(posedge clk) disable iff (checker_off)
+    arbiter_hazard_grant_valid_i |-> (TRACKER_COUNT_W'(arbiter_hazard_grant_entry_i) < TRACKER_COUNT_W'(TRACKERS)));
+
+  a_grant_entry_free :
+  assert property (@(posedge clk) disable iff (checker_off)
+    arbiter_hazard_grant_valid_i |->
+      !entry_valid_q[arbiter_hazard_grant_entry_i[INDEX_W-1:0]]);
+
+  a_complete_range :
+  assert property (@(posedge clk) disable iff (checker_off)
+    (!tracker_hazard_complete_i[0].valid ||
+     (TRACKER_COUNT_W'(tracker_hazard_complete_i[0].entry) < TRACKER_COUNT_W'(TRACKERS))) &&
+    (!tracker_hazard_complete_i[1].valid ||
+     (TRACKER_COUNT_W'(tracker_hazard_complete_i[1].entry) < TRACKER_COUNT_W'(TRACKERS))));
+
+  a_complete_distinct :
+  assert property (@(posedge clk) disable iff (checker_off)
+    tracker_hazard_complete_i[0].valid && tracker_hazard_complete_i[1].valid |->
+      (tracker_hazard_complete_i[0].entry != tracker_hazard_complete_i[1].entry));
+
+  a_complete_issued_0 :
+  assert property (@(posedge clk) disable iff (checker_off)
+    tracker_hazard_complete_i[0].valid |->
+      issued_q[tracker_hazard_complete_i[0].entry[INDEX_W-1:0]]);
+
+  a_complete_issued_1 :
+  assert property (@(posedge clk) disable iff (checker_off)
+    tracker_hazard_complete_i[1].valid |->
+      issued_q[tracker_hazard_complete_i[1].entry[INDEX_W-1:0]]);
+
+  // cam
+  a_youngest_unique :
+  assert property (@(posedge clk) disable iff (checker_off) !youngest_duplicate);
+
+  a_predecessor_onehot :
+  assert property (@(posedge clk) disable iff (checker_off) request_h2_valid_q |-> $onehot0(
+      predecessor_h2_q
+  ));
+
+  a_successor_from_valid :
+  assert property (@(posedge clk) disable iff (checker_off) !successor_broken);
+
+  a_flags_of_valid :
+  assert property (@(posedge clk) disable iff (checker_off)
+    ((entry_youngest_q | entry_waiting_q | issued_q) & ~entry_valid_q) == '0);
+
+  // issue
+  a_issue_valid_entry :
+  assert property (@(posedge clk) disable iff (checker_off)
+    hazard_tracker_issue_o.valid |->
+      entry_valid_q[hazard_tracker_issue_o.entry[INDEX_W-1:0]] &&
+      (entry_line_q[hazard_tracker_issue_o.entry[INDEX_W-1:0]] == hazard_tracker_issue_o.line));
+
+  a_issue_not_waiting :
+  assert property (@(posedge clk) disable iff (checker_off)
+    hazard_tracker_issue_o.valid |-> !entry_waiting_q[hazard_tracker_issue_o.entry[INDEX_W-1:0]]);
+
+  a_issue_once :
+  assert property (@(posedge clk) disable iff (checker_off)
+    hazard_tracker_issue_o.valid |-> !issued_q[hazard_tracker_issue_o.entry[INDEX_W-1:0]]);
+
+  a_issue_line_exclusive :
+  assert property (@(posedge clk) disable iff (checker_off) !line_issued_twice);
+
+  a_issue_stable :
+  assert property (@(posedge clk) disable iff (checker_off)
+    hazard_tracker_issue_o.valid && !tracker_hazard_issue_ready_i |=>
+      $stable(
+      hazard_tracker_issue_o
+  ));
+
+  // corner cases reached
+  c_pipe_match :
+  cover property (@(posedge clk) disable iff (checker_off) arbiter_hazard_grant_valid_i && pipe_match_h1);
+
+  c_h1_completing :
+  cover property (@(posedge clk) disable iff (checker_off) grant_meets_completion);
+
+  c_requalify :
+  cover property (@(posedge clk) disable iff (checker_off)
+    request_h2_valid_q && (predecessor_h2_q != '0) && ((predecessor_h2_q & complete_hit) != '0));
+
+  c_two_completions :
+  cover property (@(posedge clk) disable iff (checker_off)
+    tracker_hazard_complete_i[0].valid && tracker_hazard_complete_i[1].valid);
+
+  c_two_wakes :
+  cover property (@(posedge clk) disable iff (checker_off)
+    tracker_hazard_complete_i[0].valid && tracker_hazard_complete_i[1].valid &&
+    successor_valid_q[tracker_hazard_complete_i[0].entry[INDEX_W-1:0]] &&
+    successor_valid_q[tracker_hazard_complete_i[1].entry[INDEX_W-1:0]]);
+
+  c_order_turn :
+  cover property (@(posedge clk) disable iff (checker_off) order_turn);
+
+endmodule
+
+bind edg_hazard edg_hazard_sva #(
+    .TRACKERS(TRACKERS)
+) u_edg_hazard_sva (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .arbiter_hazard_grant_valid_i(arbiter_hazard_grant_i.valid),
+    .arbiter_hazard_grant_entry_i(arbiter_hazard_grant_i.entry),
+    .arbiter_hazard_grant_line_i (arbiter_hazard_grant_i.header.line),
+    .pipe_match_h1               (pipe_match_h1),
+    .order_turn                  (order_turn),
+    .tracker_hazard_complete_i   (tracker_hazard_complete_i),
+    .hazard_tracker_issue_o      (hazard_tracker_issue_o),
+    .tracker_hazard_issue_ready_i(tracker_hazard_issue_ready_i),
+    .entry_valid_q               (entry_valid_q),
+    .entry_youngest_q            (entry_youngest_q),
+    .entry_waiting_q             (entry_waiting_q),
+    .successor_valid_q           (successor_valid_q),
+    .entry_line_q                (entry_line_q),
+    .successor_entry_q           (successor_entry_q),
+    .request_h2_valid_q          (request_h2_valid_q),
+    .request_h2_entry_q          (request_h2_entry_q),
+    .predecessor_h2_q            (predecessor_h2_q)
+);

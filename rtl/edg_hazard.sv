@@ -1,0 +1,332 @@
+module edg_hazard
+  import edg_pkg::*;
+#(
+    parameter int unsigned TRACKERS = 192
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            strict_order_i,
+    input  grant_t          arbiter_hazard_grant_i,
+    input  complete_t [1:0] tracker_hazard_complete_i,
+    output issue_t          hazard_tracker_issue_o,
+    input  logic            tracker_hazard_issue_ready_i,
+    output logic            hazard_arbiter_ready_o
+);
+
+  localparam int unsigned INDEX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam int unsigned COMPLETIONS = 2;
+
+  // the arbiter stops granting once the ready backlog, the grants in H1 and H2 and one more
+  // pick would exceed this many entries
+  localparam int unsigned BACKLOG_LIMIT = 8;
+  localparam int unsigned BACKLOG_W = TRACKER_COUNT_W + 2;
+  localparam int unsigned WAKE_BURST = 4;
+  localparam int unsigned BURST_W = $clog2(WAKE_BURST + 1);
+
+  typedef logic [TRACKERS-1:0] entry_vector_t;
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [TRACKER_COUNT_W-1:0] count_t;
+
+  // cam state
+  entry_vector_t                    entry_valid_q;
+  entry_vector_t                    entry_youngest_q;
+  entry_vector_t                    entry_waiting_q;
+  entry_vector_t                    entry_strict_q;
+  entry_vector_t                    successor_valid_q;
+  logic          [ POOL_LINE_W-1:0] entry_line_q       [TRACKERS];
+  index_t                           successor_entry_q  [TRACKERS];
+  index_t                           next_entry_q       [TRACKERS];
+
+  // pipeline
+  issue_t                           request_h1;
+  entry_vector_t                    cam_match_h1;
+  logic                             pipe_match_h1;
+  entry_vector_t                    predecessor_h1;
+  logic                             request_h2_valid_q;
+  logic          [TRACKER_ID_W-1:0] request_h2_entry_q;
+  logic          [ POOL_LINE_W-1:0] request_h2_line_q;
+  entry_vector_t                    predecessor_h2_q;
+  logic                             linked_h2;
+  logic                             ready_h2;
+  entry_vector_t                    link_write_h2;
+  entry_vector_t                    new_write_h2;
+
+  // completions and wakes
+  entry_vector_t                    complete_hit;
+  logic          [ COMPLETIONS-1:0] woken_valid;
+  index_t        [ COMPLETIONS-1:0] woken_entry;
+  logic          [ COMPLETIONS-1:0] wake_push;
+  entry_vector_t                    wake_hit;
+
+  // issue lists
+  logic                             wake_valid;
+  index_t                           wake_head;
+  count_t                           wake_count;
+  logic          [ COMPLETIONS-1:0] wake_link_valid;
+  index_t        [ COMPLETIONS-1:0] wake_link_index;
+  index_t        [ COMPLETIONS-1:0] wake_link_entry;
+  logic                             order_valid;
+  index_t                           order_head;
+  count_t                           order_count;
+  logic                             order_link_valid;
+  index_t                           order_link_index;
+  index_t                           order_link_entry;
+  logic                             order_push;
+  logic                             order_ready;
+  logic                             order_turn;
+  logic          [     BURST_W-1:0] wake_burst_q;
+  logic                             issue_load;
+  logic                             wake_pop;
+  logic                             order_pop;
+  index_t                           issue_entry;
+  logic                             issue_valid_q;
+  logic          [TRACKER_ID_W-1:0] issue_entry_q;
+  logic          [ POOL_LINE_W-1:0] issue_line_q;
+  logic                             arbiter_ready_q;
+  logic          [   BACKLOG_W-1:0] backlog;
+
+  function automatic entry_vector_t decode(input logic [TRACKER_ID_W-1:0] entry);
+    entry_vector_t onehot;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      onehot[i] = (entry == TRACKER_ID_W'(i));
+    end
+    return onehot;
+  endfunction
+
+  // Table reads go through a one-hot select, because TRACKERS need not be a power of two
+  // and an index past the last entry must read as zero rather than as an undefined value.
+  function automatic logic flag_at(input entry_vector_t flags, input index_t index);
+    return |(flags & decode(TRACKER_ID_W'(index)));
+  endfunction
+
+  function automatic index_t link_at(input index_t links[TRACKERS], input index_t index);
+    index_t value;
+    value = '0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      value = value | (links[i] & {INDEX_W{index == index_t'(i)}});
+    end
+    return value;
+  endfunction
+
+  function automatic logic [POOL_LINE_W-1:0] line_at(input logic [POOL_LINE_W-1:0] lines[TRACKERS],
+                                                     input index_t index);
+    logic [POOL_LINE_W-1:0] value;
+    value = '0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      value = value | (lines[i] & {POOL_LINE_W{index == index_t'(i)}});
+    end
+    return value;
+  endfunction
+
+  // Entries are below TRACKERS, so the bits above the index are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic index_t index_of(input logic [TRACKER_ID_W-1:0] entry);
+    return entry[INDEX_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // completing entries
+  always_comb begin
+    complete_hit = '0;
+    for (int unsigned k = 0; k < COMPLETIONS; k++) begin
+      if (tracker_hazard_complete_i[k].valid) begin
+        complete_hit = complete_hit | decode(tracker_hazard_complete_i[k].entry);
+      end
+    end
+  end
+
+  // h1 compare
+  // Only the valid bit, the entry and the line take part in ordering.
+  /* verilator lint_off UNUSEDSIGNAL */
+  grant_t grant_h1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign grant_h1 = arbiter_hazard_grant_i;
+
+  assign request_h1.valid = grant_h1.valid;
+  assign request_h1.entry = grant_h1.entry;
+  assign request_h1.line = grant_h1.header.line;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      cam_match_h1[i] = entry_valid_q[i] && entry_youngest_q[i] && !complete_hit[i] &&
+          (entry_line_q[i] == request_h1.line);
+    end
+  end
+
+  // The request in H2 is not in the cam yet and takes the youngest flag of its own
+  // predecessor at the end of this cycle, so a match on it replaces every cam match.
+  assign pipe_match_h1  = request_h2_valid_q && (request_h2_line_q == request_h1.line);
+  assign predecessor_h1 = pipe_match_h1 ? decode(request_h2_entry_q) : cam_match_h1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_h2_valid_q <= 1'b0;
+    end else begin
+      request_h2_valid_q <= request_h1.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_h1.valid) begin
+      request_h2_entry_q <= request_h1.entry;
+      request_h2_line_q  <= request_h1.line;
+      predecessor_h2_q   <= predecessor_h1;
+    end
+  end
+
+  // h2 resolve
+  // The registered match is one-hot, so it serves as the link write enable without an
+  // encoder. A predecessor that completes in this cycle leaves the new entry ready.
+  assign linked_h2     = request_h2_valid_q && |(predecessor_h2_q & entry_valid_q & ~complete_hit);
+  assign ready_h2      = request_h2_valid_q && !linked_h2;
+  assign link_write_h2 = linked_h2 ? predecessor_h2_q : '0;
+  assign new_write_h2  = request_h2_valid_q ? decode(request_h2_entry_q) : '0;
+
+  // wake successors
+  always_comb begin
+    wake_hit = '0;
+    for (int unsigned k = 0; k < COMPLETIONS; k++) begin
+      woken_entry[k] = link_at(successor_entry_q, index_of(tracker_hazard_complete_i[k].entry));
+      woken_valid[k] = tracker_hazard_complete_i[k].valid &&
+          flag_at(successor_valid_q, index_of(tracker_hazard_complete_i[k].entry));
+      wake_push[k] = woken_valid[k] && !flag_at(entry_strict_q, woken_entry[k]);
+      if (woken_valid[k]) begin
+        wake_hit = wake_hit | decode(TRACKER_ID_W'(woken_entry[k]));
+      end
+    end
+  end
+
+  // cam flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q     <= '0;
+      entry_youngest_q  <= '0;
+      entry_waiting_q   <= '0;
+      entry_strict_q    <= '0;
+      successor_valid_q <= '0;
+    end else begin
+      entry_valid_q <= (entry_valid_q & ~complete_hit) | new_write_h2;
+      entry_youngest_q <= (entry_youngest_q & ~complete_hit & ~link_write_h2) | new_write_h2;
+      entry_waiting_q   <= (entry_waiting_q & ~wake_hit & ~new_write_h2) |
+          (linked_h2 ? new_write_h2 : '0);
+      entry_strict_q <= (entry_strict_q & ~new_write_h2) | (strict_order_i ? new_write_h2 : '0);
+      successor_valid_q <= (successor_valid_q & ~complete_hit) | link_write_h2;
+    end
+  end
+
+  // cam data
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (new_write_h2[i]) entry_line_q[i] <= request_h2_line_q;
+      if (link_write_h2[i]) successor_entry_q[i] <= index_of(request_h2_entry_q);
+    end
+  end
+
+  // issue lists
+  // Woken entries go first. The order list holds the entries that were ready in H2 and,
+  // in strict mode, every entry in commit order, so its head may still be waiting. A steady
+  // stream of wakes would starve the order list, so its ready head takes the port after
+  // WAKE_BURST woken entries in a row.
+  assign order_push  = request_h2_valid_q && (strict_order_i || ready_h2);
+  assign issue_load  = !issue_valid_q || tracker_hazard_issue_ready_i;
+  assign order_ready = order_valid && !flag_at(entry_waiting_q, order_head);
+  assign order_turn  = order_ready && (wake_burst_q == BURST_W'(WAKE_BURST));
+  assign wake_pop    = issue_load && wake_valid && !order_turn;
+  assign order_pop   = issue_load && order_ready && (!wake_valid || order_turn);
+  assign issue_entry = wake_pop ? wake_head : order_head;
+
+  edg_hazard_list #(
+      .TRACKERS(TRACKERS),
+      .PUSHES  (COMPLETIONS)
+  ) u_wake_list (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_i      (wake_push),
+      .push_entry_i(woken_entry),
+      .pop_i       (wake_pop),
+      .next_entry_i(link_at(next_entry_q, wake_head)),
+      .link_valid_o(wake_link_valid),
+      .link_index_o(wake_link_index),
+      .link_entry_o(wake_link_entry),
+      .valid_o     (wake_valid),
+      .head_o      (wake_head),
+      .count_o     (wake_count)
+  );
+
+  edg_hazard_list #(
+      .TRACKERS(TRACKERS),
+      .PUSHES  (1)
+  ) u_order_list (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_i      (order_push),
+      .push_entry_i(index_of(request_h2_entry_q)),
+      .pop_i       (order_pop),
+      .next_entry_i(link_at(next_entry_q, order_head)),
+      .link_valid_o(order_link_valid),
+      .link_index_o(order_link_index),
+      .link_entry_o(order_link_entry),
+      .valid_o     (order_valid),
+      .head_o      (order_head),
+      .count_o     (order_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_burst_q <= '0;
+    end else if (order_pop || !order_ready) begin
+      wake_burst_q <= '0;
+    end else if (wake_pop) begin
+      wake_burst_q <= wake_burst_q + 1'b1;
+    end
+  end
+
+  // list links, at most three per cycle and never on the same entry
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      for (int unsigned k = 0; k < COMPLETIONS; k++) begin
+        if (wake_link_valid[k] && (wake_link_index[k] == index_t'(i))) begin
+          next_entry_q[i] <= wake_link_entry[k];
+        end
+      end
+      if (order_link_valid && (order_link_index == index_t'(i))) begin
+        next_entry_q[i] <= order_link_entry;
+      end
+    end
+  end
+
+  // issue register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+    end else if (issue_load) begin
+      issue_valid_q <= wake_pop || order_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wake_pop || order_pop) begin
+      issue_entry_q <= TRACKER_ID_W'(issue_entry);
+      issue_line_q  <= line_at(entry_line_q, issue_entry);
+    end
+  end
+
+  assign hazard_tracker_issue_o.valid = issue_valid_q;
+  assign hazard_tracker_issue_o.entry = issue_entry_q;
+  assign hazard_tracker_issue_o.line = issue_line_q;
+
+  // arbiter ready
+  assign backlog = BACKLOG_W'(wake_count) + BACKLOG_W'(order_count) + BACKLOG_W'(issue_valid_q) +
+      BACKLOG_W'(request_h2_valid_q) + BACKLOG_W'(request_h1.valid) + BACKLOG_W'(1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arbiter_ready_q <= 1'b0;
+    end else begin
+      arbiter_ready_q <= (backlog <= BACKLOG_W'(BACKLOG_LIMIT));
+    end
+  end
+
+  assign hazard_arbiter_ready_o = arbiter_ready_q;
+
+endmodule
