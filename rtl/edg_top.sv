@@ -1,0 +1,433 @@
+module edg_top
+  import edg_pkg::*;
+#(
+    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter int unsigned TRACKERS = 192,
+    parameter int unsigned LOG_RECORDS = 8192
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+
+    // host ports
+    input  logic [NUM_HOSTS-1:0]                        host_pool_req_valid_i,
+    input  logic [NUM_HOSTS-1:0][OPCODE_W-1:0]          host_pool_req_opcode_i,
+    input  logic [NUM_HOSTS-1:0][TAG_W-1:0]             host_pool_req_tag_i,
+    input  logic [NUM_HOSTS-1:0][HOST_LINE_W-1:0]       host_pool_req_line_i,
+    input  logic [NUM_HOSTS-1:0][MASK_W-1:0]            host_pool_req_mask_i,
+    input  logic [NUM_HOSTS-1:0][DATA_W-1:0]            host_pool_req_data_i,
+    input  logic [NUM_HOSTS-1:0]                        host_pool_req_poison_i,
+    output logic [NUM_HOSTS-1:0]                        pool_host_read_credit_o,
+    output logic [NUM_HOSTS-1:0]                        pool_host_write_credit_o,
+    output logic [NUM_HOSTS-1:0]                        pool_host_rsp_valid_o,
+    output logic [NUM_HOSTS-1:0][RSP_OPCODE_W-1:0]      pool_host_rsp_opcode_o,
+    output logic [NUM_HOSTS-1:0][TAG_W-1:0]             pool_host_rsp_tag_o,
+    output logic [NUM_HOSTS-1:0][DATA_W-1:0]            pool_host_rsp_data_o,
+    output logic [NUM_HOSTS-1:0]                        pool_host_rsp_poison_o,
+    output logic [NUM_HOSTS-1:0][ERROR_W-1:0]           pool_host_rsp_error_o,
+    output logic [NUM_HOSTS-1:0][LOAD_CLASS_W-1:0]      pool_host_rsp_load_class_o,
+    input  logic [NUM_HOSTS-1:0]                        host_pool_rsp_credit_i,
+    input  logic [NUM_HOSTS-1:0]                        host_pool_link_up_i,
+    output logic [NUM_HOSTS-1:0]                        pool_host_active_o,
+
+    // axi4 masters, one per channel
+    output logic [NUM_CHANNELS-1:0]                     pool_mem_awvalid_o,
+    input  logic [NUM_CHANNELS-1:0]                     mem_pool_awready_i,
+    output logic [NUM_CHANNELS-1:0][TRACKER_ID_W-1:0]   pool_mem_awid_o,
+    output logic [NUM_CHANNELS-1:0][AXI_ADDR_W-1:0]     pool_mem_awaddr_o,
+    output logic [NUM_CHANNELS-1:0][7:0]                pool_mem_awlen_o,
+    output logic [NUM_CHANNELS-1:0][2:0]                pool_mem_awsize_o,
+    output logic [NUM_CHANNELS-1:0][1:0]                pool_mem_awburst_o,
+    output logic [NUM_CHANNELS-1:0]                     pool_mem_wvalid_o,
+    input  logic [NUM_CHANNELS-1:0]                     mem_pool_wready_i,
+    output logic [NUM_CHANNELS-1:0][DATA_W-1:0]         pool_mem_wdata_o,
+    output logic [NUM_CHANNELS-1:0][MASK_W-1:0]         pool_mem_wstrb_o,
+    output logic [NUM_CHANNELS-1:0]                     pool_mem_wlast_o,
+    output logic [NUM_CHANNELS-1:0]                     pool_mem_wuser_o,
+    input  logic [NUM_CHANNELS-1:0]                     mem_pool_bvalid_i,
+    output logic [NUM_CHANNELS-1:0]                     pool_mem_bready_o,
+    input  logic [NUM_CHANNELS-1:0][TRACKER_ID_W-1:0]   mem_pool_bid_i,
+    input  logic [NUM_CHANNELS-1:0][1:0]                mem_pool_bresp_i,
+    output logic [NUM_CHANNELS-1:0]                     pool_mem_arvalid_o,
+    input  logic [NUM_CHANNELS-1:0]                     mem_pool_arready_i,
+    output logic [NUM_CHANNELS-1:0][TRACKER_ID_W-1:0]   pool_mem_arid_o,
+    output logic [NUM_CHANNELS-1:0][AXI_ADDR_W-1:0]     pool_mem_araddr_o,
+    output logic [NUM_CHANNELS-1:0][7:0]                pool_mem_arlen_o,
+    output logic [NUM_CHANNELS-1:0][2:0]                pool_mem_arsize_o,
+    output logic [NUM_CHANNELS-1:0][1:0]                pool_mem_arburst_o,
+    input  logic [NUM_CHANNELS-1:0]                     mem_pool_rvalid_i,
+    output logic [NUM_CHANNELS-1:0]                     pool_mem_rready_o,
+    input  logic [NUM_CHANNELS-1:0][TRACKER_ID_W-1:0]   mem_pool_rid_i,
+    input  logic [NUM_CHANNELS-1:0][DATA_W-1:0]         mem_pool_rdata_i,
+    input  logic [NUM_CHANNELS-1:0][1:0]                mem_pool_rresp_i,
+    input  logic [NUM_CHANNELS-1:0]                     mem_pool_rlast_i,
+    input  logic [NUM_CHANNELS-1:0]                     mem_pool_ruser_i,
+
+    // apb4 slave
+    input  logic                                        apb_psel_i,
+    input  logic                                        apb_penable_i,
+    input  logic                                        apb_pwrite_i,
+    input  logic [APB_ADDR_W-1:0]                       apb_paddr_i,
+    input  logic [APB_DATA_W-1:0]                       apb_pwdata_i,
+    input  logic [APB_DATA_W/8-1:0]                     apb_pstrb_i,
+    input  logic [2:0]                                  apb_pprot_i,
+    output logic [APB_DATA_W-1:0]                       apb_prdata_o,
+    output logic                                        apb_pready_o,
+    output logic                                        apb_pslverr_o,
+
+    output logic                                        pool_irq_o
+);
+
+  logic rst_sync_n;
+
+  // registers
+  config_t regs_config;
+  logic [NUM_HOSTS-1:0] regs_ingress_restart;
+  logic regs_extent_command_valid;
+  extent_command_t regs_extent_command;
+  logic [TIME_W-1:0] regs_time;
+
+  // extent table
+  extent_lookup_t [NUM_HOSTS-1:0] ingress_extent_lookup;
+  extent_result_t [NUM_HOSTS-1:0] extent_ingress_result;
+  epoch_event_t [NUM_HOSTS-1:0] ingress_extent_drop;
+  logic [NUM_HOSTS-1:0] extent_ingress_write_pending;
+  logic [NUM_HOSTS-1:0] extent_ingress_stall;
+  logic [NUM_HOSTS-1:0] ingress_extent_idle;
+  logic extent_init_done;
+  extent_state_t extent_regs_state;
+  logic extent_regs_done;
+
+  // host side
+  queue_head_t [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] ingress_arbiter_head;
+  logic [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] arbiter_ingress_pop;
+  wdata_t [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] ingress_tracker_wdata;
+  error_response_t [NUM_HOSTS-1:0] ingress_response_error;
+  logic [NUM_HOSTS-1:0] response_ingress_error_pop;
+  tag_release_t [NUM_HOSTS-1:0] response_ingress_release;
+  logic [NUM_HOSTS-1:0] response_ingress_credit_overflow;
+  logic [NUM_HOSTS-1:0] response_ingress_timeout;
+  logic [NUM_HOSTS-1:0] ingress_fatal;
+  logic [NUM_HOSTS-1:0] ingress_qos_backpressed;
+  host_state_t [NUM_HOSTS-1:0] ingress_regs_state;
+  logic [NUM_HOSTS-1:0] ingress_regs_request;
+  host_event_t [NUM_HOSTS-1:0] response_regs_event;
+
+  // qos
+  logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] qos_arbiter_min_ok;
+  logic [NUM_HOSTS-1:0] qos_arbiter_max_ok;
+  load_class_e [NUM_HOSTS-1:0] qos_response_load_class;
+  host_config_t [NUM_HOSTS-1:0] regs_host_config;
+  logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] regs_arbiter_weight;
+  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve;
+  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap;
+
+  // channel side
+  grant_t [NUM_CHANNELS-1:0] arbiter_grant;
+  wdata_read_t [NUM_CHANNELS-1:0] tracker_ingress_wdata_read;
+  epoch_done_t [NUM_CHANNELS-1:0][1:0] tracker_extent_done;
+  response_t [NUM_CHANNELS-1:0] tracker_response;
+  logic [NUM_CHANNELS-1:0][HOST_ID_W-1:0] tracker_response_host;
+  logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] response_tracker_credit;
+  channel_event_t [NUM_CHANNELS-1:0] tracker_regs_event;
+
+  edg_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // configuration fan-out
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_config
+    assign regs_host_config[h]     = regs_config.host[h];
+    assign regs_arbiter_weight[h]  = regs_config.host[h].weight;
+    assign regs_tracker_reserve[h] = regs_config.host[h].tracker_reserve;
+    assign regs_tracker_cap[h]     = regs_config.host[h].tracker_cap;
+  end
+
+  edg_regs #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .TRACKERS    (TRACKERS),
+      .LOG_RECORDS (LOG_RECORDS)
+  ) u_regs (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .apb_psel_i                 (apb_psel_i),
+      .apb_penable_i              (apb_penable_i),
+      .apb_pwrite_i               (apb_pwrite_i),
+      .apb_paddr_i                (apb_paddr_i),
+      .apb_pwdata_i               (apb_pwdata_i),
+      .apb_pstrb_i                (apb_pstrb_i),
+      .apb_pprot_i                (apb_pprot_i),
+      .apb_prdata_o               (apb_prdata_o),
+      .apb_pready_o               (apb_pready_o),
+      .apb_pslverr_o              (apb_pslverr_o),
+      .regs_config_o              (regs_config),
+      .regs_ingress_restart_o     (regs_ingress_restart),
+      .regs_extent_command_valid_o(regs_extent_command_valid),
+      .regs_extent_command_o      (regs_extent_command),
+      .regs_time_o                (regs_time),
+      .extent_regs_state_i        (extent_regs_state),
+      .extent_regs_done_i         (extent_regs_done),
+      .extent_init_done_i         (extent_init_done),
+      .ingress_regs_state_i       (ingress_regs_state),
+      .ingress_regs_request_i     (ingress_regs_request),
+      .response_regs_event_i      (response_regs_event),
+      .tracker_regs_event_i       (tracker_regs_event),
+      .pool_irq_o                 (pool_irq_o)
+  );
+
+  edg_extent_table #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_extent_table (
+      .clk                           (clk),
+      .rst_n                         (rst_sync_n),
+      .ingress_extent_lookup_i       (ingress_extent_lookup),
+      .extent_ingress_result_o       (extent_ingress_result),
+      .ingress_extent_drop_i         (ingress_extent_drop),
+      .extent_ingress_write_pending_o(extent_ingress_write_pending),
+      .extent_ingress_stall_o        (extent_ingress_stall),
+      .ingress_extent_idle_i         (ingress_extent_idle),
+      .extent_init_done_o            (extent_init_done),
+      .tracker_extent_done_i         (tracker_extent_done),
+      .regs_extent_command_valid_i   (regs_extent_command_valid),
+      .regs_extent_command_i         (regs_extent_command),
+      .regs_extent_trace_base_i      (regs_config.trace_base),
+      .extent_regs_state_o           (extent_regs_state),
+      .extent_regs_done_o            (extent_regs_done)
+  );
+
+  // host ingress
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_ingress
+    wdata_read_t [NUM_CHANNELS-1:0] ingress_wdata_read;
+    logic [NUM_CHANNELS-1:0] ingress_pop;
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_bank
+      assign ingress_wdata_read[c] = tracker_ingress_wdata_read[c];
+      assign ingress_pop[c]        = arbiter_ingress_pop[h][c];
+    end
+
+    edg_ingress #(
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .HOST_ID     (h)
+    ) u_ingress (
+        .clk                              (clk),
+        .rst_n                            (rst_sync_n),
+        .host_pool_req_valid_i            (host_pool_req_valid_i[h]),
+        .host_pool_req_opcode_i           (host_pool_req_opcode_i[h]),
+        .host_pool_req_tag_i              (host_pool_req_tag_i[h]),
+        .host_pool_req_line_i             (host_pool_req_line_i[h]),
+        .host_pool_req_mask_i             (host_pool_req_mask_i[h]),
+        .host_pool_req_data_i             (host_pool_req_data_i[h]),
+        .host_pool_req_poison_i           (host_pool_req_poison_i[h]),
+        .pool_host_read_credit_o          (pool_host_read_credit_o[h]),
+        .pool_host_write_credit_o         (pool_host_write_credit_o[h]),
+        .host_pool_link_up_i              (host_pool_link_up_i[h]),
+        .pool_host_active_o               (pool_host_active_o[h]),
+        .regs_ingress_config_i            (regs_host_config[h]),
+        .regs_ingress_trace_base_i        (regs_config.trace_base),
+        .regs_ingress_restart_i           (regs_ingress_restart[h]),
+        .regs_ingress_time_i              (regs_time),
+        .ingress_extent_lookup_o          (ingress_extent_lookup[h]),
+        .extent_ingress_result_i          (extent_ingress_result[h]),
+        .ingress_extent_drop_o            (ingress_extent_drop[h]),
+        .extent_ingress_write_pending_i   (extent_ingress_write_pending[h]),
+        .extent_ingress_stall_i           (extent_ingress_stall[h]),
+        .ingress_extent_idle_o            (ingress_extent_idle[h]),
+        .extent_ingress_init_done_i       (extent_init_done),
+        .ingress_arbiter_head_o           (ingress_arbiter_head[h]),
+        .arbiter_ingress_pop_i            (ingress_pop),
+        .tracker_ingress_wdata_read_i     (ingress_wdata_read),
+        .ingress_tracker_wdata_o          (ingress_tracker_wdata[h]),
+        .ingress_response_error_o         (ingress_response_error[h]),
+        .response_ingress_error_pop_i     (response_ingress_error_pop[h]),
+        .response_ingress_release_i       (response_ingress_release[h]),
+        .response_ingress_credit_overflow_i(response_ingress_credit_overflow[h]),
+        .response_ingress_timeout_i       (response_ingress_timeout[h]),
+        .ingress_fatal_o                  (ingress_fatal[h]),
+        .ingress_qos_backpressed_o        (ingress_qos_backpressed[h]),
+        .ingress_regs_state_o             (ingress_regs_state[h]),
+        .ingress_regs_request_o           (ingress_regs_request[h])
+    );
+  end
+
+  edg_qos #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_qos (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .regs_qos_config_i        (regs_host_config),
+      .arbiter_qos_grant_i      (arbiter_grant),
+      .ingress_qos_backpressed_i(ingress_qos_backpressed),
+      .qos_arbiter_min_ok_o     (qos_arbiter_min_ok),
+      .qos_arbiter_max_ok_o     (qos_arbiter_max_ok),
+      .qos_response_load_class_o(qos_response_load_class)
+  );
+
+  // channel slices
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    queue_head_t [NUM_HOSTS-1:0] channel_head;
+    logic [NUM_HOSTS-1:0] channel_pop;
+    wdata_t [NUM_HOSTS-1:0] channel_wdata;
+    logic [NUM_HOSTS-1:0] tracker_arbiter_entry_ok;
+    logic tracker_arbiter_log_entry_ok;
+    logic [TRACKER_ID_W-1:0] tracker_arbiter_free_entry;
+    logic arbiter_tracker_alloc;
+    logic [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester;
+    logic [1:0] tracker_arbiter_second_done;
+    logic hazard_arbiter_ready;
+    issue_t hazard_tracker_issue;
+    logic tracker_hazard_issue_ready;
+    complete_t [1:0] tracker_hazard_complete;
+    // verilator lint_off UNUSEDSIGNAL
+    // read by the trace logger and replay sequencer, which are not built yet
+    logic arbiter_log_grant;
+    logic arbiter_replay_grant;
+    // verilator lint_on UNUSEDSIGNAL
+
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      assign channel_head[h]           = ingress_arbiter_head[h][c];
+      assign arbiter_ingress_pop[h][c] = channel_pop[h];
+      assign channel_wdata[h]          = ingress_tracker_wdata[h][c];
+    end
+
+    // the trace logger and replay sequencer are not built yet, so their arbiter ports rest
+    edg_arbiter #(
+        .NUM_HOSTS(NUM_HOSTS)
+    ) u_arbiter (
+        .clk                              (clk),
+        .rst_n                            (rst_sync_n),
+        .ingress_arbiter_head_i           (channel_head),
+        .arbiter_ingress_pop_o            (channel_pop),
+        .qos_arbiter_min_ok_i             (qos_arbiter_min_ok[c]),
+        .qos_arbiter_max_ok_i             (qos_arbiter_max_ok),
+        .tracker_arbiter_entry_ok_i       (tracker_arbiter_entry_ok),
+        .tracker_arbiter_log_entry_ok_i   (tracker_arbiter_log_entry_ok),
+        .tracker_arbiter_free_entry_i     (tracker_arbiter_free_entry),
+        .hazard_arbiter_ready_i           (hazard_arbiter_ready),
+        .tracker_arbiter_second_done_i    (tracker_arbiter_second_done),
+        .regs_arbiter_weight_i            (regs_arbiter_weight),
+        .regs_arbiter_log_weight_i        ('0),
+        .regs_arbiter_inflight_limit_i    (regs_config.inflight_limit),
+        .log_arbiter_request_i            (1'b0),
+        .log_arbiter_urgent_i             (1'b0),
+        .log_arbiter_hold_i               (1'b0),
+        .log_arbiter_header_i             ('0),
+        .arbiter_log_grant_o              (arbiter_log_grant),
+        .replay_arbiter_active_i          (1'b0),
+        .replay_arbiter_valid_i           (1'b0),
+        .replay_arbiter_host_i            ('0),
+        .replay_arbiter_opcode_i          (OP_RD),
+        .replay_arbiter_line_i            ('0),
+        .arbiter_replay_grant_o           (arbiter_replay_grant),
+        .arbiter_tracker_alloc_o          (arbiter_tracker_alloc),
+        .arbiter_tracker_alloc_requester_o(arbiter_tracker_alloc_requester),
+        .arbiter_grant_o                  (arbiter_grant[c])
+    );
+
+    edg_hazard #(
+        .TRACKERS(TRACKERS)
+    ) u_hazard (
+        .clk                         (clk),
+        .rst_n                       (rst_sync_n),
+        .strict_order_i              (1'b0),
+        .arbiter_hazard_grant_i      (arbiter_grant[c]),
+        .tracker_hazard_complete_i   (tracker_hazard_complete),
+        .hazard_tracker_issue_o      (hazard_tracker_issue),
+        .tracker_hazard_issue_ready_i(tracker_hazard_issue_ready),
+        .hazard_arbiter_ready_o      (hazard_arbiter_ready)
+    );
+
+    edg_tracker #(
+        .NUM_HOSTS(NUM_HOSTS),
+        .TRACKERS (TRACKERS)
+    ) u_tracker (
+        .clk                              (clk),
+        .rst_n                            (rst_sync_n),
+        .regs_tracker_reserve_i           (regs_tracker_reserve),
+        .regs_tracker_cap_i               (regs_tracker_cap),
+        .ingress_fatal_i                  (ingress_fatal),
+        .tracker_arbiter_entry_ok_o       (tracker_arbiter_entry_ok),
+        .tracker_arbiter_log_entry_ok_o   (tracker_arbiter_log_entry_ok),
+        .tracker_arbiter_free_entry_o     (tracker_arbiter_free_entry),
+        .arbiter_tracker_alloc_i          (arbiter_tracker_alloc),
+        .arbiter_tracker_alloc_requester_i(arbiter_tracker_alloc_requester),
+        .arbiter_tracker_grant_i          (arbiter_grant[c]),
+        .tracker_arbiter_second_done_o    (tracker_arbiter_second_done),
+        .hazard_tracker_issue_i           (hazard_tracker_issue),
+        .tracker_hazard_issue_ready_o     (tracker_hazard_issue_ready),
+        .tracker_hazard_complete_o        (tracker_hazard_complete),
+        .tracker_extent_done_o            (tracker_extent_done[c]),
+        .tracker_ingress_wdata_read_o     (tracker_ingress_wdata_read[c]),
+        .ingress_tracker_wdata_i          (channel_wdata),
+        .pool_mem_awvalid_o               (pool_mem_awvalid_o[c]),
+        .mem_pool_awready_i               (mem_pool_awready_i[c]),
+        .pool_mem_awid_o                  (pool_mem_awid_o[c]),
+        .pool_mem_awaddr_o                (pool_mem_awaddr_o[c]),
+        .pool_mem_awlen_o                 (pool_mem_awlen_o[c]),
+        .pool_mem_awsize_o                (pool_mem_awsize_o[c]),
+        .pool_mem_awburst_o               (pool_mem_awburst_o[c]),
+        .pool_mem_wvalid_o                (pool_mem_wvalid_o[c]),
+        .mem_pool_wready_i                (mem_pool_wready_i[c]),
+        .pool_mem_wdata_o                 (pool_mem_wdata_o[c]),
+        .pool_mem_wstrb_o                 (pool_mem_wstrb_o[c]),
+        .pool_mem_wlast_o                 (pool_mem_wlast_o[c]),
+        .pool_mem_wuser_o                 (pool_mem_wuser_o[c]),
+        .mem_pool_bvalid_i                (mem_pool_bvalid_i[c]),
+        .pool_mem_bready_o                (pool_mem_bready_o[c]),
+        .mem_pool_bid_i                   (mem_pool_bid_i[c]),
+        .mem_pool_bresp_i                 (mem_pool_bresp_i[c]),
+        .pool_mem_arvalid_o               (pool_mem_arvalid_o[c]),
+        .mem_pool_arready_i               (mem_pool_arready_i[c]),
+        .pool_mem_arid_o                  (pool_mem_arid_o[c]),
+        .pool_mem_araddr_o                (pool_mem_araddr_o[c]),
+        .pool_mem_arlen_o                 (pool_mem_arlen_o[c]),
+        .pool_mem_arsize_o                (pool_mem_arsize_o[c]),
+        .pool_mem_arburst_o               (pool_mem_arburst_o[c]),
+        .mem_pool_rvalid_i                (mem_pool_rvalid_i[c]),
+        .pool_mem_rready_o                (pool_mem_rready_o[c]),
+        .mem_pool_rid_i                   (mem_pool_rid_i[c]),
+        .mem_pool_rdata_i                 (mem_pool_rdata_i[c]),
+        .mem_pool_rresp_i                 (mem_pool_rresp_i[c]),
+        .mem_pool_rlast_i                 (mem_pool_rlast_i[c]),
+        .mem_pool_ruser_i                 (mem_pool_ruser_i[c]),
+        .tracker_response_o               (tracker_response[c]),
+        .tracker_response_host_o          (tracker_response_host[c]),
+        .response_tracker_credit_i        (response_tracker_credit[c]),
+        .tracker_regs_event_o             (tracker_regs_event[c])
+    );
+  end
+
+  edg_response #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_response (
+      .clk                               (clk),
+      .rst_n                             (rst_sync_n),
+      .tracker_response_i                (tracker_response),
+      .tracker_response_host_i           (tracker_response_host),
+      .response_tracker_credit_o         (response_tracker_credit),
+      .ingress_response_error_i          (ingress_response_error),
+      .response_ingress_error_pop_o      (response_ingress_error_pop),
+      .response_ingress_release_o        (response_ingress_release),
+      .ingress_fatal_i                   (ingress_fatal),
+      .ingress_active_i                  (pool_host_active_o),
+      .response_ingress_credit_overflow_o(response_ingress_credit_overflow),
+      .response_ingress_timeout_o        (response_ingress_timeout),
+      .qos_response_load_class_i         (qos_response_load_class),
+      .regs_response_timeout_i           (regs_config.rsp_timeout),
+      .host_pool_rsp_credit_i            (host_pool_rsp_credit_i),
+      .pool_host_rsp_valid_o             (pool_host_rsp_valid_o),
+      .pool_host_rsp_opcode_o            (pool_host_rsp_opcode_o),
+      .pool_host_rsp_tag_o               (pool_host_rsp_tag_o),
+      .pool_host_rsp_data_o              (pool_host_rsp_data_o),
+      .pool_host_rsp_poison_o            (pool_host_rsp_poison_o),
+      .pool_host_rsp_error_o             (pool_host_rsp_error_o),
+      .pool_host_rsp_load_class_o        (pool_host_rsp_load_class_o),
+      .response_regs_event_o             (response_regs_event)
+  );
+
+endmodule
