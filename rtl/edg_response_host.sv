@@ -119,13 +119,14 @@ module edg_response_host
     end
   end
 
-  // The overflow is judged on the credits the host has given less the
-  // responses it has seen, so a credit sent in the cycle of a response is legal.
+  // The overflow is judged on the credits held at the start of the cycle, so a
+  // pulse at 128 overflows even when a response leaves in the same cycle.
   logic [RSP_CREDIT_W-1:0] held_q;
-  logic [RSP_CREDIT_W-1:0] held_seen;
+  logic [RSP_CREDIT_W-1:0] held_kept;
   logic rsp_valid_q;
+  logic rsp_sent;
 
-  assign held_seen = held_q - RSP_CREDIT_W'(rsp_valid_q);
+  assign held_kept = held_q - RSP_CREDIT_W'(rsp_sent);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,9 +134,9 @@ module edg_response_host
       response_ingress_credit_overflow_o <= 1'b0;
     end else begin
       if (!ingress_active_i) held_q <= '0;
-      else if (credit_pulse && held_seen != CREDIT_FULL) held_q <= held_seen + 1'b1;
-      else held_q <= held_seen;
-      response_ingress_credit_overflow_o <= credit_pulse && (held_seen == CREDIT_FULL);
+      else if (credit_pulse && held_q != CREDIT_FULL) held_q <= held_kept + 1'b1;
+      else held_q <= held_kept;
+      response_ingress_credit_overflow_o <= credit_pulse && (held_q == CREDIT_FULL);
     end
   end
 
@@ -237,7 +238,11 @@ module edg_response_host
     if (send && picked.opcode == RSP_DATA) rsp_q.data <= picked.data;
   end
 
-  assign pool_host_rsp_valid_o = rsp_valid_q;
+  // The port register is loaded before the fatal cycle is known, so a response that would
+  // leave in the cycle active falls is dropped here.
+  assign rsp_sent = rsp_valid_q && ingress_active_i;
+
+  assign pool_host_rsp_valid_o = rsp_sent;
   assign pool_host_rsp_opcode_o = rsp_q.opcode;
   assign pool_host_rsp_tag_o = rsp_q.tag;
   assign pool_host_rsp_data_o = rsp_q.data;
@@ -248,7 +253,11 @@ module edg_response_host
   assign response_ingress_release_o.tag = release_tag_q;
   assign response_tracker_credit_o = credit_return_q;
 
-  assign response_regs_event_o = event_q;
+  always_comb begin
+    response_regs_event_o = event_q;
+    response_regs_event_o.response = event_q.response && ingress_active_i;
+    response_regs_event_o.error = event_q.error && ingress_active_i;
+  end
 
   // response timeout
   logic [TIMEOUT_W-1:0] wait_q;

@@ -24,7 +24,8 @@ module edg_response_sva
     input logic                    send,
     input logic                    host_pool_rsp_credit_i,
     input logic                    pool_host_rsp_valid_o,
-    input logic [       TAG_W-1:0] pool_host_rsp_tag_o
+    input logic [       TAG_W-1:0] pool_host_rsp_tag_o,
+    input logic                    response_ingress_credit_overflow_o
 );
 
   localparam int unsigned OCCUPANCY_W = $clog2(STAGING_DEPTH + 1) + 1;
@@ -74,6 +75,11 @@ module edg_response_sva
   assert property (ingress_fatal_i |=> !pool_host_rsp_valid_o);
   a_inactive_silent :
   assert property (!ingress_active_i && !ingress_fatal_i |-> !send);
+  a_port_only_active :
+  assert property (pool_host_rsp_valid_o |-> ingress_active_i);
+  a_overflow_at_full :
+  assert property (ingress_active_i && host_pool_rsp_credit_i && held_q == RSP_CREDIT_MAX
+                   |=> response_ingress_credit_overflow_o);
 
   // tags and the error queue
   a_release_with_response :
@@ -87,20 +93,21 @@ endmodule
 bind edg_response_host edg_response_sva #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_response_sva (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .stage_push                  (stage_push),
-    .stage_pop                   (stage_pop),
-    .response_tracker_credit_o   (response_tracker_credit_o),
-    .ingress_error_valid         (ingress_response_error_i.valid),
-    .response_ingress_error_pop_o(response_ingress_error_pop_o),
-    .response_ingress_release_o  (response_ingress_release_o),
-    .ingress_fatal_i             (ingress_fatal_i),
-    .ingress_active_i            (ingress_active_i),
-    .credit_q                    (credit_q),
-    .credit_take                 (credit_take),
-    .send                        (send),
-    .host_pool_rsp_credit_i      (host_pool_rsp_credit_i),
-    .pool_host_rsp_valid_o       (pool_host_rsp_valid_o),
-    .pool_host_rsp_tag_o         (pool_host_rsp_tag_o)
+    .clk                               (clk),
+    .rst_n                             (rst_n),
+    .stage_push                        (stage_push),
+    .stage_pop                         (stage_pop),
+    .response_tracker_credit_o         (response_tracker_credit_o),
+    .ingress_error_valid               (ingress_response_error_i.valid),
+    .response_ingress_error_pop_o      (response_ingress_error_pop_o),
+    .response_ingress_release_o        (response_ingress_release_o),
+    .ingress_fatal_i                   (ingress_fatal_i),
+    .ingress_active_i                  (ingress_active_i),
+    .credit_q                          (credit_q),
+    .credit_take                       (credit_take),
+    .send                              (send),
+    .host_pool_rsp_credit_i            (host_pool_rsp_credit_i),
+    .pool_host_rsp_valid_o             (pool_host_rsp_valid_o),
+    .pool_host_rsp_tag_o               (pool_host_rsp_tag_o),
+    .response_ingress_credit_overflow_o(response_ingress_credit_overflow_o)
 );

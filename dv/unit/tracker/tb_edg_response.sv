@@ -205,11 +205,11 @@ module tb_edg_response
       for (int h = 0; h < NUM_HOSTS; h++) begin
         if (!active[h]) held[h] = 0;
 
-
         if (rsp_valid[h]) begin
           logic [TAG_W-1:0] tag;
           tag = rsp_tag[h];
           check(!fatal_before[h], "response of a fatal host");
+          check(active[h], "response while the port is inactive");
           check(held[h] > 0, "response without a credit");
           if (held[h] > 0) held[h]--;
           check(expected[h][tag].busy, $sformatf("host %0d: response for idle tag %0d", h, tag));
@@ -230,7 +230,7 @@ module tb_edg_response
           logic [TAG_W-1:0] tag;
           tag = release_tag[h].tag;
           check(expected[h][tag].busy, "release of an idle tag");
-          check(rsp_valid[h] || fatal_before[h], "release without a response");
+          check(rsp_valid[h] || fatal_before[h] || !active[h], "release without a response");
           check(!rsp_valid[h] || rsp_tag[h] == tag, "release of another tag");
           expected[h][tag].busy = 1'b0;
           outstanding[h]--;
@@ -375,6 +375,24 @@ module tb_edg_response
     check(first_wait != 0 && first_timeout - first_wait == 50, $sformatf(
           "timeout %0d cycles after the wait began", first_timeout - first_wait));
     timeout_watch = 1'b0;
+
+    // a host goes fatal while its responses stream out at full rate
+    timeout = '0;
+    credit_percent = 100;
+    send_percent = 100;
+    error_percent = 10;
+    responses_left = 1000000;
+    repeat (300) @(posedge clk);
+    fatal[1]  <= 1'b1;
+    active[1] <= 1'b0;
+    repeat (50) @(posedge clk);
+    responses_left = 0;
+    drain("fatal under traffic", 0);
+    fatal[1]  <= 1'b0;
+    active[1] <= 1'b1;
+    timeout = TIMEOUT_W'(50);
+    credit_percent = 0;
+    repeat (2) @(posedge clk);
 
     // fatal host: everything of host 0 is dropped and released
     fatal[0]  <= 1'b1;
