@@ -117,9 +117,25 @@ module edg_regs_host
     else if (write_i) pending_q <= pending_next;
   end
 
+  // allowances of 0 and above 8 read back as written but apply as 1 and 8
+  function automatic logic [CREDIT_W-1:0] allowance(input logic [CREDIT_W-1:0] written,
+                                                    input logic [CREDIT_W-1:0] limit);
+    if (written == '0) return CREDIT_W'(1);
+    if (written > limit) return limit;
+    return written;
+  endfunction
+
+  host_config_t commit_config;
+
+  always_comb begin
+    commit_config               = pending_q;
+    commit_config.read_credits  = allowance(pending_q.read_credits, CREDIT_W'(READ_SHARE));
+    commit_config.write_credits = allowance(pending_q.write_credits, CREDIT_W'(WRITE_SHARE));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active_q <= RESET_CONFIG;
-    else if (commit_i) active_q <= pending_q;
+    else if (commit_i) active_q <= commit_config;
   end
 
   assign config_o = active_q;

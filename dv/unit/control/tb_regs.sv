@@ -291,6 +291,14 @@ module tb_regs;
     if (write) write_model(address, data, strobe);
   endtask
 
+  // a credit allowance applies as 1 when written 0 and as 8 when written above 8
+  function automatic logic [CREDIT_W-1:0] allowance_model(input int written);
+    written = written & 'hF;
+    if (written == 0) return CREDIT_W'(1);
+    if (written > 8) return CREDIT_W'(8);
+    return CREDIT_W'(written);
+  endfunction
+
   // the configuration output against the active copies
   function automatic host_config_t host_model(input int host);
     host_config_t value;
@@ -303,8 +311,8 @@ module tb_regs;
     value.min_depth       = DEPTH_W'(active_model[base+'h10]);
     value.tracker_reserve = TRACKER_COUNT_W'(active_model[base+'h14]);
     value.tracker_cap     = TRACKER_COUNT_W'(active_model[base+'h14] >> 16);
-    value.read_credits    = CREDIT_W'(active_model[base+'h18]);
-    value.write_credits   = CREDIT_W'(active_model[base+'h18] >> 8);
+    value.read_credits    = allowance_model(int'(active_model[base+'h18]));
+    value.write_credits   = allowance_model(int'(active_model[base+'h18] >> 8));
     for (int c = 0; c < NUM_CHANNELS; c++) value.min_rate[c] = RATE_W'(active_model[base+'h20+4*c]);
     return value;
   endfunction
