@@ -271,7 +271,7 @@ module edg_ingress
   assign request_i1.arrival = regs_ingress_time_i;
 
   // fatal causes, the lowest code wins within a cycle
-  assign link_fall          = link_up_q && !host_pool_link_up_i && extent_ingress_init_done_i;
+  assign link_fall          = link_up_q && !host_pool_link_up_i;
 
   always_comb begin
     if (live_i1 && (check_cause_i1 != FATAL_NONE)) new_cause = check_cause_i1;

@@ -69,7 +69,8 @@ module edg_ingress_queue
   end
 
   assign head_o.valid = head_valid_q;
-  assign head_o.more = head_valid_q && (storage_count != '0);
+  // a push in this cycle is a second entry, so a pop now leaves a head behind
+  assign head_o.more = head_valid_q && ((storage_count != '0) || push_i);
   assign head_o.header = head_q;
 
   // queued reads for the credit rule

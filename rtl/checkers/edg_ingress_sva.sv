@@ -39,6 +39,7 @@ module edg_ingress_sva
     input logic                                              accept_i1,
     input logic        [         TAG_W-1:0]                  accept_tag_i1,
     input logic                                              fatal_q,
+    input logic                                              link_fall,
     input logic                                              restart_accept,
     input logic        [          TAGS-1:0]                  tag_busy_q,
     input logic        [   OUTSTANDING_W:0]                  outstanding_q,
@@ -124,6 +125,8 @@ module edg_ingress_sva
   assert property (fatal_q |-> !pool_host_active_o);
   a_fatal_cause_kept :
   assert property (fatal_q && !restart_accept |=> fatal_q && $stable(state_cause));
+  a_link_fall_fatal :
+  assert property (link_fall && !fatal_q |=> fatal_q);
   a_restart_clean :
   assert property (restart_accept |-> outstanding_q == '0);
 
@@ -218,7 +221,8 @@ module edg_ingress_sva
     a_head_valid :
     assert property (ingress_arbiter_head_o[c].valid == (entries_q != '0));
     a_head_more :
-    assert property (ingress_arbiter_head_o[c].more == (entries_q > COUNT_W'(1'b1)));
+    assert property (ingress_arbiter_head_o[c].more ==
+        ((entries_q > COUNT_W'(1'b1)) || ((entries_q == COUNT_W'(1'b1)) && queue_push[c])));
     a_head_order :
     assert property (ingress_arbiter_head_o[c].valid |->
         ingress_arbiter_head_o[c].header.tag == tags_q[read_index_q]);
@@ -279,6 +283,7 @@ bind edg_ingress edg_ingress_sva #(
     .accept_i1                     (accept_i1),
     .accept_tag_i1                 (capture_i1_q.tag),
     .fatal_q                       (fatal_q),
+    .link_fall                     (link_fall),
     .restart_accept                (restart_accept),
     .tag_busy_q                    (tag_busy_q),
     .outstanding_q                 (outstanding_q),

@@ -970,6 +970,23 @@ module tb_edg_ingress
     regs_ingress_config_i.write_credits = CREDIT_W'(8);
     map_write_percent = 20;
     run_random(1000, "after restarts");
+    wait_drained(5000);
+
+    // link down during the map clear
+    set_defaults();
+    rst_n = 1'b0;
+    extent_ingress_init_done_i = 1'b0;
+    cycles(5);
+    rst_n = 1'b1;
+    cycles(20);
+    host_pool_link_up_i <= 1'b0;
+    cause_cycle = now + 1;
+    cycles(5);
+    host_pool_link_up_i <= 1'b1;
+    cycles(20);
+    extent_ingress_init_done_i <= 1'b1;
+    expect_fatal(FATAL_LINK_DOWN, "link down in the map clear");
+    run_random(500, "after a clear with link down");
 
     if (errors == 0) $display("tb_edg_ingress: PASSED");
     else $error("tb_edg_ingress: FAILED with %0d errors", errors);
