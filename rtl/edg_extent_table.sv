@@ -77,6 +77,8 @@ module edg_extent_table
   logic                                command_accept;
   logic                                command_refuse;
   extent_status_e                      refuse_status;
+  logic                                command_trace;
+  logic                                trace_q;
   logic                                command_is_add;
   extent_entry_t                       command_entry;
 
@@ -104,11 +106,13 @@ module edg_extent_table
       refuse_status = EXT_STATUS_NOT_READY;
     end else if (command_owners == '0) begin
       refuse_status = EXT_STATUS_NO_OWNER;
-    end else if (command_is_add && (regs_extent_trace_base_i != '0)
-                 && (regs_extent_command_i.pool_extent >= regs_extent_trace_base_i)) begin
-      refuse_status = EXT_STATUS_TRACE;
     end
   end
+
+  // The trace check is taken at the command write but reported after the map check,
+  // because a busy map entry outranks it.
+  assign command_trace = command_is_add && (regs_extent_trace_base_i != '0)
+                      && (regs_extent_command_i.pool_extent >= regs_extent_trace_base_i);
 
   assign command_accept = regs_extent_command_valid_i && command_known
                        && (refuse_status == EXT_STATUS_OK);
@@ -121,11 +125,13 @@ module edg_extent_table
       owners_q    <= '0;
       index_q     <= '0;
       new_entry_q <= '0;
+      trace_q     <= 1'b0;
     end else if (command_accept) begin
       cmd_q       <= regs_extent_command_i.cmd;
       owners_q    <= command_owners;
       index_q     <= regs_extent_command_i.index;
       new_entry_q <= command_entry;
+      trace_q     <= command_trace;
     end
   end
 
@@ -339,6 +345,10 @@ module edg_extent_table
           state_next    = CMD_IDLE;
           finish        = 1'b1;
           finish_status = (cmd_q == EXT_CMD_ADD) ? EXT_STATUS_BUSY_MAP : EXT_STATUS_NOT_VALID;
+        end else if (trace_q) begin
+          state_next    = CMD_IDLE;
+          finish        = 1'b1;
+          finish_status = EXT_STATUS_TRACE;
         end else begin
           state_next = CMD_WRITE;
         end

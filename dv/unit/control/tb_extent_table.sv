@@ -113,8 +113,6 @@ module tb_extent_table;
     logic [NUM_HOSTS-1:0] owners;
     owners = cmd.owners[NUM_HOSTS-1:0];
     if (owners == '0) return EXT_STATUS_NO_OWNER;
-    if ((cmd.cmd == EXT_CMD_ADD) && (trace_base != '0) && (cmd.pool_extent >= trace_base))
-      return EXT_STATUS_TRACE;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (owners[h]) begin
         if ((cmd.cmd == EXT_CMD_ADD) && map_model[h][cmd.index].valid) return EXT_STATUS_BUSY_MAP;
@@ -122,6 +120,8 @@ module tb_extent_table;
           return EXT_STATUS_NOT_VALID;
       end
     end
+    if ((cmd.cmd == EXT_CMD_ADD) && (trace_base != '0) && (cmd.pool_extent >= trace_base))
+      return EXT_STATUS_TRACE;
     return EXT_STATUS_OK;
   endfunction
 
