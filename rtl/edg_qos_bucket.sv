@@ -54,19 +54,25 @@ module edg_qos_bucket
   logic                      ok_q;
   logic                      rate_seen_q;
 
+  // The bucket starts full. Its depth is configuration, not a constant, so the
+  // first cycle out of reset loads it.
+  logic                      fill_q;
+
   assign debit      = $signed(LEVEL_W'(debit_i)) <<< RATE_FRAC_W;
   assign refill     = level_q + rate_q - debit;
   assign capped     = cap_q - debit;
   assign over_cap   = level_q > threshold_q;
-  assign level_next = over_cap ? capped : refill;
+  assign level_next = fill_q ? config_cap : (over_cap ? capped : refill);
   assign ok_next    = (level_next >= ONE_LINE) && (!NEEDS_RATE || rate_active_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fill_q      <= 1'b1;
       level_q     <= '0;
       ok_q        <= 1'b0;
       rate_seen_q <= 1'b0;
     end else begin
+      fill_q      <= 1'b0;
       level_q     <= level_next;
       ok_q        <= ok_next;
       rate_seen_q <= rate_active_q;

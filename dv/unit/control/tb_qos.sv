@@ -44,6 +44,7 @@ module tb_qos;
     logic   rate_active;
     logic   rate_seen;
     logic   ok;
+    logic   filling;
   } bucket_t;
 
   bucket_t max_bucket[NUM_HOSTS];
@@ -63,7 +64,9 @@ module tb_qos;
     longint  level;
     level = bucket.level + bucket.rate;
     if (level > bucket.cap) level = bucket.cap;
-    level            = level - longint'(bucket.debit) * ONE_LINE;
+    level = level - longint'(bucket.debit) * ONE_LINE;
+    // full at reset: the first edge out of reset loads the configured depth
+    if (bucket.filling) level = longint'(depth) * ONE_LINE;
     next             = bucket;
     next.level       = level;
     next.ok          = (level >= ONE_LINE) && (!needs_rate || bucket.rate_active);
@@ -72,6 +75,7 @@ module tb_qos;
     next.cap         = longint'(depth) * ONE_LINE;
     next.rate_active = (rate != '0);
     next.debit       = debit;
+    next.filling     = 1'b0;
     return next;
   endfunction
 
@@ -84,7 +88,8 @@ module tb_qos;
           debit: 0,
           rate_active: 0,
           rate_seen: 0,
-          ok: 0
+          ok: 0,
+          filling: 1
       };
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         min_bucket[c][h] = '{
@@ -94,7 +99,8 @@ module tb_qos;
             debit: 0,
             rate_active: 0,
             rate_seen: 0,
-            ok: 0
+            ok: 0,
+            filling: 1
         };
       end
       class_model[h] = LOAD_BETWEEN;
