@@ -68,7 +68,6 @@ module edg_tracker_complete
     logic [HOST_ID_W-1:0] host;
     logic                 is_host;
     logic                 epoch;
-    logic                 first_class;
   } done_t;
 
   function automatic error_e error_of(input logic [1:0] resp);
@@ -156,14 +155,14 @@ module edg_tracker_complete
         done2_q[side].host <= entries_complete_host_i[side];
         done2_q[side].is_host <= entries_complete_is_host_i[side];
         done2_q[side].epoch <= entries_complete_epoch_i[side];
-        done2_q[side].first_class <= entries_complete_first_class_i[side];
       end
     end
 
     assign tracker_extent_done_o[side].valid = done2_valid_q[side] && done2_q[side].is_host;
     assign tracker_extent_done_o[side].host = done2_q[side].host;
     assign tracker_extent_done_o[side].epoch = done2_q[side].epoch;
-    assign tracker_arbiter_second_done_o[side] = done2_valid_q[side] && !done2_q[side].first_class;
+    assign tracker_arbiter_second_done_o[side] = beat1_valid_q[side] &&
+        !entries_complete_first_class_i[side];
     assign complete_ready_push_o[side] = done2_valid_q[side];
     assign complete_ready_entry_o[side] = done2_q[side].entry;
     assign complete_ready_host_o[side] = done2_q[side].host;

@@ -75,12 +75,12 @@ module edg_tracker_issue
   assign issue_entries_index_o = hazard_tracker_issue_i.entry[ENTRY_W-1:0];
 
   // s1, entry fields read at accept
-  logic   [3:1] stage_valid_q;
-  stage_t [3:1] stage_q;
+  logic   [2:1] stage_valid_q;
+  stage_t [2:1] stage_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stage_valid_q <= '0;
-    else stage_valid_q <= {stage_valid_q[2:1], issue_accept};
+    else stage_valid_q <= {stage_valid_q[1], issue_accept};
   end
 
   always_ff @(posedge clk) begin
@@ -91,53 +91,29 @@ module edg_tracker_issue
       stage_q[1].line   <= hazard_tracker_issue_i.line;
       stage_q[1].host   <= entries_issue_host_i;
     end
-  end
-
-  // bank read, data returns in s3
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracker_ingress_wdata_read_o <= '0;
-    end else begin
-      tracker_ingress_wdata_read_o.valid <= 1'b0;
-      if (issue_accept && entries_issue_opcode_i != OP_RD) begin
-        tracker_ingress_wdata_read_o.valid <= 1'b1;
-        tracker_ingress_wdata_read_o.host  <= entries_issue_host_i;
-        tracker_ingress_wdata_read_o.slot  <= entries_issue_slot_i;
-      end
-    end
-  end
-
-  // s2 and s3
-  always_ff @(posedge clk) begin
     if (stage_valid_q[1]) stage_q[2] <= stage_q[1];
-    if (stage_valid_q[2]) stage_q[3] <= stage_q[2];
   end
 
-  // s4, host mux of the returned bank data
-  logic stage4_valid_q;
-  command_t command4_q;
-  beat_t beat4_q;
+  // The bank read goes out in the accept cycle, so its data returns in s2 and the
+  // command enters its skid there.
+  assign tracker_ingress_wdata_read_o.valid = issue_accept && (entries_issue_opcode_i != OP_RD);
+  assign tracker_ingress_wdata_read_o.host  = entries_issue_host_i;
+  assign tracker_ingress_wdata_read_o.slot  = entries_issue_slot_i;
+
+  // s2, host mux of the returned bank data
+  logic stage_push;
+  command_t command2;
+  beat_t beat2;
   wdata_t bank_data;
 
-  assign bank_data = ingress_tracker_wdata_i[stage_q[3].host];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stage4_valid_q <= 1'b0;
-    else stage4_valid_q <= stage_valid_q[3];
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[3]) begin
-      command4_q.write <= stage_q[3].write;
-      command4_q.entry <= stage_q[3].entry;
-      command4_q.line  <= stage_q[3].line;
-    end
-    if (stage_valid_q[3] && stage_q[3].write) begin
-      beat4_q.poison <= bank_data.poison;
-      beat4_q.strobe <= stage_q[3].masked ? bank_data.mask : '1;
-      beat4_q.data   <= bank_data.data;
-    end
-  end
+  assign bank_data = ingress_tracker_wdata_i[stage_q[2].host];
+  assign stage_push = stage_valid_q[2];
+  assign command2.write = stage_q[2].write;
+  assign command2.entry = stage_q[2].entry;
+  assign command2.line = stage_q[2].line;
+  assign beat2.poison = bank_data.poison;
+  assign beat2.strobe = stage_q[2].masked ? bank_data.mask : '1;
+  assign beat2.data = bank_data.data;
 
   // command and beat skids
   command_t command_head;
@@ -153,8 +129,8 @@ module edg_tracker_issue
   ) u_command_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (stage4_valid_q),
-      .push_data_i(command4_q),
+      .push_i     (stage_push),
+      .push_data_i(command2),
       .valid_o    (command_valid),
       .data_o     (command_head),
       .take_i     (command_take)
@@ -166,8 +142,8 @@ module edg_tracker_issue
   ) u_beat_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (stage4_valid_q && command4_q.write),
-      .push_data_i(beat4_q),
+      .push_i     (stage_push && command2.write),
+      .push_data_i(beat2),
       .valid_o    (beat_valid),
       .data_o     (beat_head),
       .take_i     (beat_take)
@@ -217,7 +193,7 @@ module edg_tracker_issue
   logic [PENDING_W-1:0] beat_pending_d;
   logic read_classified;
 
-  assign read_classified = stage4_valid_q && !command4_q.write;
+  assign read_classified = stage_push && !command2.write;
 
   always_comb begin
     command_pending_d = command_pending_q + PENDING_W'(issue_accept) - PENDING_W'(command_take);

@@ -13,17 +13,22 @@ module edg_tracker_queue #(
 
   logic             out_valid_q;
   logic [WIDTH-1:0] out_data_q;
+  logic             bypass;
   logic             out_load;
   logic             store_push;
   logic             store_pop;
   logic [WIDTH-1:0] store_head;
   logic             store_empty;
 
-  // The output register is loaded straight from the input while the store is
-  // empty, so an idle queue adds one cycle instead of two.
-  assign out_load   = !out_valid_q || take_i;
-  assign store_pop  = out_load && !store_empty;
-  assign store_push = push_i && !(out_load && store_empty);
+  // An idle queue shows a push at its output in the same cycle, and keeps it in the output
+  // register when it is not taken, so the payload stays stable until the handshake.
+  assign bypass     = !out_valid_q;
+  assign valid_o    = out_valid_q || push_i;
+  assign data_o     = bypass ? push_data_i : out_data_q;
+
+  assign out_load   = bypass ? (push_i && !take_i) : (take_i && (!store_empty || push_i));
+  assign store_pop  = !bypass && take_i && !store_empty;
+  assign store_push = push_i && !bypass && !(take_i && store_empty);
 
   edg_fifo #(
       .WIDTH(WIDTH),
@@ -46,18 +51,15 @@ module edg_tracker_queue #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= !store_empty || push_i;
+    end else if (push_i || take_i) begin
+      out_valid_q <= out_load || (out_valid_q && !take_i);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_load && (!store_empty || push_i)) begin
-      out_data_q <= store_empty ? push_data_i : store_head;
+    if (out_load) begin
+      out_data_q <= (bypass || store_empty) ? push_data_i : store_head;
     end
   end
-
-  assign valid_o = out_valid_q;
-  assign data_o  = out_data_q;
 
 endmodule
