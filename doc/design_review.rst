@@ -1,0 +1,108 @@
+=============
+Design review
+=============
+
+The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10) and again once the design was settled (DR11 to DR16). Every case below held for the plan, and the plan was fixed as stated. Capture and replay are not built yet, so the cases that concern them (DR4, DR7, DR10 and DR12) have no test yet, and their fixes stand in the specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR1
+     - Line X is in flight as youngest entry Z. A is granted at t and B at t+1, both to X. At t+2 A is in H2 linking to Z while B in H1 matches both Z and A, so Z could record B as successor, A would never be woken and B would pass A.
+     - data corruption, hang
+     - A match on the request in H2 takes priority, and the CAM entry that H2 links in that cycle is masked in H1.
+     - * protocol models (make model)
+       * dv/unit/hazard testbench, three back-to-back same-line grants behind an in-flight entry
+       * hazard_timing_top
+   * - DR2
+     - Entry M (line L) completes in cycle t while request P to L is in H1 and matches M. M leaves with no successor, P links to M at t+1 and waits forever, and every later access to L chains behind P.
+     - hang
+     - H1 masks entries completing in its cycle. H2 re-qualifies the registered match and makes P ready if M has completed or completes in the H2 cycle.
+     - * protocol models (make model)
+       * dv/unit/hazard testbench
+       * hazard_timing_top, a same-line grant one cycle before, at and after the R and B of its predecessor
+   * - DR3
+     - A channel queue has two free slots and the host holds two credits. The host sends to that channel every cycle. Requests in the ingress stages are counted nowhere, so credits keep returning and the queue overflows.
+     - lost request, data corruption
+     - Requests between capture and enqueue count against every channel queue of the host in the credit rule.
+     - * saturate_one_channel, with the queue-overflow assertion of the ingress checker
+       * credit_shares
+   * - DR4
+     - Capture gives a request tag 3. Under the replay timing seed tag 3 is still busy and the host uses tag 4, so replay reports a false divergence.
+     - requirement missed
+     - Replay matches host, opcode and line address. The tag is kept in the record for the trace only.
+     - * None, capture and replay are not built, and the replay test with tags allocated by completion timing under several seeds comes with them
+   * - DR5
+     - A write W to extent E waits behind a backlog when E is released. Reads of the same host to another extent on an idle channel complete first, a completion count reaches its snapshot, the release reports done, E is granted to another host and W lands in its memory. A request that read the map just before the clear was not counted in the snapshot either.
+     - data corruption, isolation breach
+     - Each host has an epoch bit, taken at the map read and flipped in the cycle of the release map write, and an in-flight counter per epoch. The release completes when the old-epoch counter of every owner is zero, and releases run one at a time.
+     - * extent_release_drain, a delayed request to the released extent with fast traffic elsewhere, the reference model flagging any AXI access under the old mapping after completion
+   * - DR6
+     - After reset the map RAM holds arbitrary contents. A request to an unmapped extent can find a stale valid entry with rights, and an add over a stale valid entry is refused at random.
+     - isolation breach
+     - Every map is cleared by hardware after reset. Credits and extent commands wait until the clear is done.
+     - * reset_clear_random_ram, random RAM contents at start, unmapped accesses return ERR and adds succeed
+   * - DR7
+     - Capture in live mode with seq 10 a write to A in flight, seq 11 a read of A held and seq 12 a read of B. Memory sees AW A, AR B, AR A, while replay in commit order gives AW A, AR A, AR B. The log matches the replay but not the captured run.
+     - requirement missed
+     - While capturing, a channel issues in strict commit order, as in replay (see DR12).
+     - * None, capture and replay are not built, and the replay test comparing the captured AXI order, the log and the replayed AXI order comes with them
+   * - DR8
+     - Seven aggressors saturate a channel. With 192 IDs free the DRAM controller queues about 150 to 180 commands, and the victim read waits there after winning arbitration at once, which adds about 100 cycles.
+     - target missed
+     - A per-channel in-flight limit for second-class traffic, set near the unloaded bandwidth-delay product. First-class and log traffic may use the remaining entries, and host reserves are set from the minimum rates.
+     - * isolation_p99, with the memory model of the utilization test
+       * utilization_uniform
+   * - DR9
+     - With weights 2,1,1,1,1,1,1,1 the heavy host is owed 0.89 lines per cycle, but 128 outstanding over a 175-cycle round trip caps it at 0.73, and every host misses 3%.
+     - target missed
+     - The in-flight limit shortens the round trip. The share is defined with per-host ceilings (port rate, and 128 over the round trip), and the excess is shared by weight.
+     - * fairness_unequal_weights
+       * fairness_no_ceiling, 50,000 cycles each
+       * dv/unit/arbiter testbench
+   * - DR10
+     - Counting spill beats as memory work makes the logging cost zero by construction, while hosts lose 20% of their throughput to one line of records per four commits.
+     - target measure not honest
+     - Logging cost is measured on host-served throughput. Full-rate capture is a listed miss with its 20% floor, and a triggered capture of at most a fifth of the commits is reported beside it. The log requester has a tracker reserve for its share of the bandwidth-delay product.
+     - * None, the trace logger is not built, and the logging-cost runs at full rate and at triggered capture come with it
+   * - DR11
+     - A release completes while a request that read the old map entry is still in ingress and not yet counted.
+     - data corruption, isolation breach
+     - The epoch counters count up in the cycle of the map read and down when the decode check rejects the request.
+     - * release_race
+       * extent_release_drain
+   * - DR12
+     - During capture one host repeating a line stalls its channel for every host, because the issue queue is strictly ordered and the repeated request waits at its head.
+     - isolation breach (stall)
+     - During capture and replay a queue head whose channel line is in flight on its channel is not eligible, so a committed request never waits in the issue queue. The rule is in the specification and is not built, because capture is not built.
+     - * None, capture is not built
+   * - DR13
+     - With one minimum bucket per host, a host whose reservation is concentrated on one channel spends its tokens on grants to other channels, so the reserved channel is not protected.
+     - target missed
+     - Minimum buckets per host and channel, each with its own rate.
+     - * isolation_one_channel
+       * isolation_p99
+       * dv/unit/arbiter testbench
+   * - DR14
+     - After a port restart or a reset the host and the pool disagree about the credits each side holds, so the host overruns a queue or the pool waits forever.
+     - lost request, hang
+     - A per-host active output. When it rises both sides start from zero credits, and the pool and the host advertise theirs afresh.
+     - * restart_credits
+       * fatal_each_cause, a restart after every cause
+       * reset_mid_traffic
+   * - DR15
+     - A host withholds its response credits. Its tracker entries stay busy and its queued requests never complete at memory, so every release waits forever on its old-epoch counter.
+     - hang
+     - A response timeout makes the host fatal. Its responses are dropped, its entries are freed and the release drains.
+     - * response_timeout
+   * - DR16
+     - Read and write credits share the header slots, so admission is not monotone and a valid replay can deadlock.
+     - hang
+     - The header slots are split into a read share and a write share, and credits of each kind are returned only against their own share.
+     - * credit_shares

@@ -1,0 +1,326 @@
+#ifndef EDG_REGS_H
+#define EDG_REGS_H
+
+/* builds */
+#define EDG_MAX_HOSTS        8u
+#define EDG_MAX_CHANNELS     4u
+#define EDG_MAX_TRACKERS     256u
+
+#define EDG_LARGE_HOSTS      8u
+#define EDG_LARGE_CHANNELS   4u
+#define EDG_LARGE_TRACKERS   192u
+#define EDG_LARGE_RECORDS    8192u
+
+#define EDG_SMALL_HOSTS      2u
+#define EDG_SMALL_CHANNELS   1u
+#define EDG_SMALL_TRACKERS   64u
+#define EDG_SMALL_RECORDS    2048u
+
+#define EDG_FORMAL_HOSTS     2u
+#define EDG_FORMAL_CHANNELS  2u
+#define EDG_FORMAL_TRACKERS  4u
+#define EDG_FORMAL_RECORDS   512u
+
+/* message set */
+#define EDG_DATA_BITS        512u
+#define EDG_LINE_BYTES       64u
+#define EDG_TAGS             256u
+#define EDG_MAX_OUTSTANDING  128u
+#define EDG_RSP_CREDIT_MAX   128u
+#define EDG_READ_SHARE       8u
+#define EDG_WRITE_SHARE      8u
+#define EDG_HEADER_DEPTH     16u
+#define EDG_DATA_SLOTS       8u
+#define EDG_STAGING_DEPTH    4u
+
+/* request opcodes */
+#define EDG_OP_RD            0u
+#define EDG_OP_WR            1u
+#define EDG_OP_WRM           2u
+
+/* response opcodes */
+#define EDG_RSP_DATA         0u
+#define EDG_RSP_CMP          1u
+#define EDG_RSP_ERR          2u
+
+/* error codes */
+#define EDG_ERR_NONE         0u
+#define EDG_ERR_UNMAPPED     1u
+#define EDG_ERR_NO_RIGHT     2u
+#define EDG_ERR_TRACE        3u
+#define EDG_ERR_SLVERR       4u
+#define EDG_ERR_DECERR       5u
+
+/* fatal causes */
+#define EDG_FATAL_NONE         0u
+#define EDG_FATAL_CREDIT       1u
+#define EDG_FATAL_OPCODE       2u
+#define EDG_FATAL_TAG_BUSY     3u
+#define EDG_FATAL_OUTSTANDING  4u
+#define EDG_FATAL_RSP_CREDIT   5u
+#define EDG_FATAL_LINK_DOWN    6u
+#define EDG_FATAL_RSP_TIMEOUT  7u
+
+/* load classes */
+#define EDG_LOAD_BELOW_MIN     0u
+#define EDG_LOAD_BETWEEN       1u
+#define EDG_LOAD_CAPPED        2u
+#define EDG_LOAD_BACKPRESSED   3u
+
+/* extent commands and statuses */
+#define EDG_EXT_CMD_NONE       0u
+#define EDG_EXT_CMD_ADD        1u
+#define EDG_EXT_CMD_RELEASE    2u
+
+#define EDG_EXT_STATUS_OK         0u
+#define EDG_EXT_STATUS_BUSY_MAP   1u
+#define EDG_EXT_STATUS_TRACE      2u
+#define EDG_EXT_STATUS_NOT_VALID  3u
+#define EDG_EXT_STATUS_NO_OWNER   4u
+#define EDG_EXT_STATUS_NOT_READY  5u
+
+/* address decode */
+#define EDG_HOST_LINE_BITS      36u
+#define EDG_POOL_LINE_BITS      36u
+#define EDG_EXTENTS             4096u
+#define EDG_EXTENT_INDEX_SHIFT  24u
+#define EDG_EXTENT_INDEX_MASK   0xFFFu
+#define EDG_EXTENT_OFFSET_MASK  0xFFFFFFu
+#define EDG_HASH_LOW_SHIFT      12u
+#define EDG_HASH_HIGH_SHIFT     24u
+#define EDG_LINE_SHIFT          6u
+#define EDG_MAP_CLEAR_CYCLES    2048u
+
+/* qos fixed point, lines per cycle in 4.16 */
+#define EDG_RATE_FRAC_BITS      16u
+#define EDG_RATE_ONE_LINE       0x10000u
+#define EDG_RATE_MASK           0xFFFFFu
+
+/* axi */
+#define EDG_AXI_LEN_SINGLE      0u
+#define EDG_AXI_SIZE_LINE       6u
+#define EDG_AXI_BURST_INCR      1u
+#define EDG_AXI_RESP_OKAY       0u
+#define EDG_AXI_RESP_EXOKAY     1u
+#define EDG_AXI_RESP_SLVERR     2u
+#define EDG_AXI_RESP_DECERR     3u
+
+/* global registers */
+#define EDG_REG_ID              0x000u
+#define EDG_REG_BUILD           0x004u
+#define EDG_REG_COMMIT          0x008u
+#define EDG_REG_STATUS          0x00Cu
+#define EDG_REG_IRQ_STATUS      0x010u
+#define EDG_REG_IRQ_ENABLE      0x014u
+#define EDG_REG_INFLIGHT_LIMIT  0x018u
+#define EDG_REG_RSP_TIMEOUT     0x01Cu
+#define EDG_REG_TRACE_BASE      0x020u
+#define EDG_REG_TIME_LO         0x024u
+#define EDG_REG_TIME_HI         0x028u
+#define EDG_REG_EXT_OWNERS      0x040u
+#define EDG_REG_EXT_ENTRY       0x044u
+#define EDG_REG_EXT_CMD         0x048u
+#define EDG_REG_EXT_STATUS      0x04Cu
+
+/* register blocks */
+#define EDG_REG_HOST_BASE           0x100u
+#define EDG_REG_HOST_STRIDE         0x040u
+#define EDG_REG_CHANNEL_BASE        0x400u
+#define EDG_REG_CHANNEL_STRIDE      0x020u
+
+#define EDG_HOST_REG(h, off)    (EDG_REG_HOST_BASE + EDG_REG_HOST_STRIDE * (unsigned)(h) + (unsigned)(off))
+#define EDG_CHANNEL_REG(c, off) (EDG_REG_CHANNEL_BASE + EDG_REG_CHANNEL_STRIDE * (unsigned)(c) + (unsigned)(off))
+
+/* host block offsets */
+#define EDG_HREG_CTRL           0x00u
+#define EDG_HREG_WEIGHT         0x04u
+#define EDG_HREG_MAX_RATE       0x08u
+#define EDG_HREG_MAX_DEPTH      0x0Cu
+#define EDG_HREG_MIN_DEPTH      0x10u
+#define EDG_HREG_TRACKER        0x14u
+#define EDG_HREG_CREDITS        0x18u
+#define EDG_HREG_STATUS         0x1Cu
+#define EDG_HREG_MIN_RATE       0x20u
+#define EDG_HREG_MIN_RATE_CHANNEL(c)  (EDG_HREG_MIN_RATE + 4u * (unsigned)(c))
+#define EDG_HREG_ERR_LOG        0x30u
+#define EDG_HREG_REQ_COUNT      0x34u
+#define EDG_HREG_RSP_COUNT      0x38u
+#define EDG_HREG_ERR_COUNT      0x3Cu
+
+/* channel block offsets */
+#define EDG_CREG_GRANTS         0x00u
+#define EDG_CREG_READS          0x04u
+#define EDG_CREG_WRITES         0x08u
+#define EDG_CREG_MEM_ERRORS     0x0Cu
+#define EDG_CREG_POISON         0x10u
+
+/* field access, masks are in place */
+#define EDG_FIELD_GET(value, field)  (((unsigned)(value) & field##_MASK) >> field##_SHIFT)
+#define EDG_FIELD_SET(value, field)  (((unsigned)(value) << field##_SHIFT) & field##_MASK)
+
+/* ID */
+#define EDG_ID_VALUE            0x45444731u
+
+/* BUILD */
+#define EDG_BUILD_HOSTS_SHIFT       0u
+#define EDG_BUILD_HOSTS_MASK        0x0000000Fu
+#define EDG_BUILD_CHANNELS_SHIFT    4u
+#define EDG_BUILD_CHANNELS_MASK     0x000000F0u
+#define EDG_BUILD_TRACKERS_SHIFT    8u
+#define EDG_BUILD_TRACKERS_MASK     0x0001FF00u
+#define EDG_BUILD_RECORDS16_SHIFT   20u
+#define EDG_BUILD_RECORDS16_MASK    0xFFF00000u
+#define EDG_BUILD_VALUE(hosts, channels, trackers, records) \
+  (EDG_FIELD_SET(hosts, EDG_BUILD_HOSTS) | EDG_FIELD_SET(channels, EDG_BUILD_CHANNELS) | \
+   EDG_FIELD_SET(trackers, EDG_BUILD_TRACKERS) | EDG_FIELD_SET((unsigned)(records) / 16u, EDG_BUILD_RECORDS16))
+
+/* COMMIT */
+#define EDG_COMMIT_APPLY_SHIFT      0u
+#define EDG_COMMIT_APPLY_MASK       0x00000001u
+
+/* STATUS */
+#define EDG_STATUS_INIT_DONE_SHIFT    0u
+#define EDG_STATUS_INIT_DONE_MASK     0x00000001u
+#define EDG_STATUS_EXT_BUSY_SHIFT     1u
+#define EDG_STATUS_EXT_BUSY_MASK      0x00000002u
+#define EDG_STATUS_FATAL_HOSTS_SHIFT  8u
+#define EDG_STATUS_FATAL_HOSTS_MASK   0x0000FF00u
+#define EDG_STATUS_RESET              0x00000000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define EDG_IRQ_EXTENT_DONE_BIT     0u
+#define EDG_IRQ_HOST_FATAL_BIT      1u
+#define EDG_IRQ_INIT_DONE_BIT       2u
+#define EDG_IRQ_MEM_ERROR_BIT       3u
+#define EDG_IRQ_EXTENT_DONE         (1u << EDG_IRQ_EXTENT_DONE_BIT)
+#define EDG_IRQ_HOST_FATAL          (1u << EDG_IRQ_HOST_FATAL_BIT)
+#define EDG_IRQ_INIT_DONE           (1u << EDG_IRQ_INIT_DONE_BIT)
+#define EDG_IRQ_MEM_ERROR           (1u << EDG_IRQ_MEM_ERROR_BIT)
+#define EDG_IRQ_ALL                 0x0000000Fu
+#define EDG_IRQ_STATUS_RESET        0x00000000u
+#define EDG_IRQ_ENABLE_RESET        0x00000000u
+
+/* INFLIGHT_LIMIT */
+#define EDG_INFLIGHT_LIMIT_SHIFT    0u
+#define EDG_INFLIGHT_LIMIT_MASK     0x000001FFu
+#define EDG_INFLIGHT_LIMIT_RESET    112u
+
+/* RSP_TIMEOUT */
+#define EDG_RSP_TIMEOUT_CYCLES_SHIFT  0u
+#define EDG_RSP_TIMEOUT_CYCLES_MASK   0x000FFFFFu
+#define EDG_RSP_TIMEOUT_RESET         0x00010000u
+
+/* TRACE_BASE */
+#define EDG_TRACE_BASE_EXTENT_SHIFT   0u
+#define EDG_TRACE_BASE_EXTENT_MASK    0x00000FFFu
+#define EDG_TRACE_BASE_RESET          0x00000000u
+
+/* TIME_LO and TIME_HI */
+#define EDG_TIME_LO_SHIFT           0u
+#define EDG_TIME_LO_MASK            0xFFFFFFFFu
+#define EDG_TIME_HI_SHIFT           0u
+#define EDG_TIME_HI_MASK            0x0000FFFFu
+#define EDG_TIME_BITS               48u
+
+/* EXT_OWNERS */
+#define EDG_EXT_OWNERS_SET_SHIFT    0u
+#define EDG_EXT_OWNERS_SET_MASK     0x000000FFu
+#define EDG_EXT_OWNERS_RESET        0x00000000u
+
+/* EXT_ENTRY */
+#define EDG_EXT_ENTRY_INDEX_SHIFT        0u
+#define EDG_EXT_ENTRY_INDEX_MASK         0x00000FFFu
+#define EDG_EXT_ENTRY_POOL_EXTENT_SHIFT  16u
+#define EDG_EXT_ENTRY_POOL_EXTENT_MASK   0x0FFF0000u
+#define EDG_EXT_ENTRY_READ_SHIFT         28u
+#define EDG_EXT_ENTRY_READ_MASK          0x10000000u
+#define EDG_EXT_ENTRY_WRITE_SHIFT        29u
+#define EDG_EXT_ENTRY_WRITE_MASK         0x20000000u
+#define EDG_EXT_ENTRY_RESET              0x00000000u
+
+/* EXT_CMD */
+#define EDG_EXT_CMD_OP_SHIFT        0u
+#define EDG_EXT_CMD_OP_MASK         0x00000003u
+
+/* EXT_STATUS */
+#define EDG_EXT_STATUS_BUSY_SHIFT   0u
+#define EDG_EXT_STATUS_BUSY_MASK    0x00000001u
+#define EDG_EXT_STATUS_DONE_SHIFT   1u
+#define EDG_EXT_STATUS_DONE_MASK    0x00000002u
+#define EDG_EXT_STATUS_CODE_SHIFT   4u
+#define EDG_EXT_STATUS_CODE_MASK    0x00000070u
+#define EDG_EXT_STATUS_RESET        0x00000000u
+
+/* host CTRL */
+#define EDG_HOST_CTRL_RESTART_SHIFT  0u
+#define EDG_HOST_CTRL_RESTART_MASK   0x00000001u
+
+/* host WEIGHT */
+#define EDG_HOST_WEIGHT_SHIFT       0u
+#define EDG_HOST_WEIGHT_MASK        0x000000FFu
+#define EDG_HOST_WEIGHT_RESET       1u
+
+/* host MAX_RATE */
+#define EDG_HOST_MAX_RATE_SHIFT     0u
+#define EDG_HOST_MAX_RATE_MASK      0x000FFFFFu
+#define EDG_HOST_MAX_RATE_RESET     0x00010000u
+
+/* host MAX_DEPTH */
+#define EDG_HOST_MAX_DEPTH_SHIFT    0u
+#define EDG_HOST_MAX_DEPTH_MASK     0x0000FFFFu
+#define EDG_HOST_MAX_DEPTH_RESET    64u
+
+/* host MIN_DEPTH */
+#define EDG_HOST_MIN_DEPTH_SHIFT    0u
+#define EDG_HOST_MIN_DEPTH_MASK     0x0000FFFFu
+#define EDG_HOST_MIN_DEPTH_RESET    16u
+
+/* host TRACKER, reset depends on the build */
+#define EDG_HOST_TRACKER_RESERVE_SHIFT  0u
+#define EDG_HOST_TRACKER_RESERVE_MASK   0x000001FFu
+#define EDG_HOST_TRACKER_CAP_SHIFT      16u
+#define EDG_HOST_TRACKER_CAP_MASK       0x01FF0000u
+#define EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts)  ((unsigned)(trackers) / (2u * (unsigned)(hosts)))
+#define EDG_HOST_TRACKER_CAP_RESET(trackers)             ((unsigned)(trackers))
+#define EDG_HOST_TRACKER_RESET(trackers, hosts) \
+  (EDG_FIELD_SET(EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts), EDG_HOST_TRACKER_RESERVE) | \
+   EDG_FIELD_SET(EDG_HOST_TRACKER_CAP_RESET(trackers), EDG_HOST_TRACKER_CAP))
+
+/* host CREDITS, each allowance 1 to 8 */
+#define EDG_HOST_CREDITS_READ_SHIFT   0u
+#define EDG_HOST_CREDITS_READ_MASK    0x0000000Fu
+#define EDG_HOST_CREDITS_WRITE_SHIFT  8u
+#define EDG_HOST_CREDITS_WRITE_MASK   0x00000F00u
+#define EDG_HOST_CREDITS_MIN          1u
+#define EDG_HOST_CREDITS_MAX          8u
+#define EDG_HOST_CREDITS_RESET        0x00000808u
+
+/* host STATUS */
+#define EDG_HOST_STATUS_FATAL_SHIFT        0u
+#define EDG_HOST_STATUS_FATAL_MASK         0x00000001u
+#define EDG_HOST_STATUS_ACTIVE_SHIFT       1u
+#define EDG_HOST_STATUS_ACTIVE_MASK        0x00000002u
+#define EDG_HOST_STATUS_CAUSE_SHIFT        4u
+#define EDG_HOST_STATUS_CAUSE_MASK         0x000000F0u
+#define EDG_HOST_STATUS_OUTSTANDING_SHIFT  8u
+#define EDG_HOST_STATUS_OUTSTANDING_MASK   0x0001FF00u
+#define EDG_HOST_STATUS_RESET              0x00000000u
+
+/* host MIN_RATE[c] */
+#define EDG_HOST_MIN_RATE_SHIFT     0u
+#define EDG_HOST_MIN_RATE_MASK      0x000FFFFFu
+#define EDG_HOST_MIN_RATE_RESET     0x00000000u
+
+/* host ERR_LOG, any write clears it */
+#define EDG_HOST_ERR_LOG_VALID_SHIFT  0u
+#define EDG_HOST_ERR_LOG_VALID_MASK   0x00000001u
+#define EDG_HOST_ERR_LOG_CODE_SHIFT   1u
+#define EDG_HOST_ERR_LOG_CODE_MASK    0x0000000Eu
+#define EDG_HOST_ERR_LOG_TAG_SHIFT    8u
+#define EDG_HOST_ERR_LOG_TAG_MASK     0x0000FF00u
+#define EDG_HOST_ERR_LOG_RESET        0x00000000u
+
+/* counters wrap at 2^32 and reset to 0 */
+#define EDG_COUNTER_RESET           0x00000000u
+
+#endif
