@@ -88,6 +88,10 @@ module edg_response_sva
   a_error_pop_valid :
   assert property (response_ingress_error_pop_o |-> ingress_error_valid);
 
+  // an overflow report always follows a credit pulse, also in the first cycle after reset
+  a_overflow_after_pulse :
+  assert property (response_ingress_credit_overflow_o |-> $past(host_pool_rsp_credit_i));
+
 endmodule
 
 bind edg_response_host edg_response_sva #(
