@@ -27,10 +27,10 @@
 #define EDG_TAGS             256u
 #define EDG_MAX_OUTSTANDING  128u
 #define EDG_RSP_CREDIT_MAX   128u
-#define EDG_READ_SHARE       8u
-#define EDG_WRITE_SHARE      8u
-#define EDG_HEADER_DEPTH     16u
-#define EDG_DATA_SLOTS       8u
+#define EDG_READ_SHARE       16u
+#define EDG_WRITE_SHARE      16u
+#define EDG_HEADER_DEPTH     32u
+#define EDG_DATA_SLOTS       16u
 #define EDG_STAGING_DEPTH    4u
 
 /* request opcodes */
@@ -286,14 +286,14 @@
   (EDG_FIELD_SET(EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts), EDG_HOST_TRACKER_RESERVE) | \
    EDG_FIELD_SET(EDG_HOST_TRACKER_CAP_RESET(trackers), EDG_HOST_TRACKER_CAP))
 
-/* host CREDITS, each allowance 1 to 8 */
+/* host CREDITS, each allowance 1 to 16 */
 #define EDG_HOST_CREDITS_READ_SHIFT   0u
-#define EDG_HOST_CREDITS_READ_MASK    0x0000000Fu
+#define EDG_HOST_CREDITS_READ_MASK    0x0000001Fu
 #define EDG_HOST_CREDITS_WRITE_SHIFT  8u
-#define EDG_HOST_CREDITS_WRITE_MASK   0x00000F00u
+#define EDG_HOST_CREDITS_WRITE_MASK   0x00001F00u
 #define EDG_HOST_CREDITS_MIN          1u
-#define EDG_HOST_CREDITS_MAX          8u
-#define EDG_HOST_CREDITS_RESET        0x00000808u
+#define EDG_HOST_CREDITS_MAX          16u
+#define EDG_HOST_CREDITS_RESET        0x00001010u
 
 /* host STATUS */
 #define EDG_HOST_STATUS_FATAL_SHIFT        0u

@@ -37,12 +37,12 @@ package edg_pkg;
   localparam int unsigned REQUESTER_ID_W = 4;
 
   // host queues, per host and channel
-  localparam int unsigned READ_SHARE = 8;
-  localparam int unsigned WRITE_SHARE = 8;
+  localparam int unsigned READ_SHARE = 16;
+  localparam int unsigned WRITE_SHARE = 16;
   localparam int unsigned HEADER_DEPTH = READ_SHARE + WRITE_SHARE;
   localparam int unsigned DATA_SLOTS = WRITE_SHARE;
-  localparam int unsigned DATA_SLOT_W = 3;
-  localparam int unsigned CREDIT_W = 4;
+  localparam int unsigned DATA_SLOT_W = 4;
+  localparam int unsigned CREDIT_W = 5;
   localparam int unsigned WDATA_W = DATA_W + MASK_W + 1;
   localparam int unsigned RDATA_W = DATA_W + 1;
   localparam int unsigned ERROR_QUEUE_DEPTH = MAX_OUTSTANDING;

@@ -55,7 +55,8 @@ module edg_regs
   localparam logic [DEPTH_W-1:0] MIN_DEPTH_RESET = DEPTH_W'(16);
   localparam logic [TRACKER_COUNT_W-1:0] RESERVE_RESET = TRACKER_COUNT_W'(TRACKERS / (2 * NUM_HOSTS));
   localparam logic [TRACKER_COUNT_W-1:0] CAP_RESET = TRACKER_COUNT_W'(TRACKERS);
-  localparam logic [CREDIT_W-1:0] CREDITS_RESET = CREDIT_W'(8);
+  localparam logic [CREDIT_W-1:0] READ_CREDITS_RESET = CREDIT_W'(READ_SHARE);
+  localparam logic [CREDIT_W-1:0] WRITE_CREDITS_RESET = CREDIT_W'(WRITE_SHARE);
   localparam logic [INFLIGHT_W-1:0] INFLIGHT_LIMIT_RESET = INFLIGHT_W'(112);
   localparam logic [TIMEOUT_W-1:0] RSP_TIMEOUT_RESET = TIMEOUT_W'(20'h1_0000);
 
@@ -67,8 +68,8 @@ module edg_regs
       min_depth: MIN_DEPTH_RESET,
       tracker_reserve: RESERVE_RESET,
       tracker_cap: CAP_RESET,
-      read_credits: CREDITS_RESET,
-      write_credits: CREDITS_RESET
+      read_credits: READ_CREDITS_RESET,
+      write_credits: WRITE_CREDITS_RESET
   };
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {

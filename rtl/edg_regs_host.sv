@@ -63,7 +63,7 @@ module edg_regs_host
   assign max_depth_word = APB_DATA_W'(pending_q.max_depth);
   assign min_depth_word = APB_DATA_W'(pending_q.min_depth);
   assign tracker_word   = {7'd0, pending_q.tracker_cap, 7'd0, pending_q.tracker_reserve};
-  assign credits_word   = {20'd0, pending_q.write_credits, 4'd0, pending_q.read_credits};
+  assign credits_word   = {19'd0, pending_q.write_credits, 3'd0, pending_q.read_credits};
   assign min_rate_word  = APB_DATA_W'(pending_q.min_rate[min_rate_channel]);
 
   // only the field bits of a merged word are stored

@@ -148,7 +148,7 @@ module tb_regs;
         'h10: r = '{KIND_SHADOW, 32'hFFFF, 32'd16};
         'h14:
         r = '{KIND_SHADOW, 32'h01FF_01FF, (32'(TRACKERS) << 16) | 32'(TRACKERS / (2 * NUM_HOSTS))};
-        'h18: r = '{KIND_SHADOW, 32'hF0F, 32'h808};
+        'h18: r = '{KIND_SHADOW, 32'h1F1F, 32'h1010};
         'h1C, 'h30, 'h34, 'h38, 'h3C: r = '{KIND_OTHER, '0, '0};
         default: begin
           if ((offset >= 'h20) && (offset < 'h20 + 4 * int'(NUM_CHANNELS))) begin
@@ -291,11 +291,11 @@ module tb_regs;
     if (write) write_model(address, data, strobe);
   endtask
 
-  // a credit allowance applies as 1 when written 0 and as 8 when written above 8
+  // a credit allowance applies as 1 when written 0 and as 16 when written above 16
   function automatic logic [CREDIT_W-1:0] allowance_model(input int written);
-    written = written & 'hF;
+    written = written & 'h1F;
     if (written == 0) return CREDIT_W'(1);
-    if (written > 8) return CREDIT_W'(8);
+    if (written > 16) return CREDIT_W'(16);
     return CREDIT_W'(written);
   endfunction
 
@@ -326,8 +326,8 @@ module tb_regs;
     value.min_depth       = 16'd16;
     value.tracker_reserve = TRACKER_COUNT_W'(TRACKERS / (2 * NUM_HOSTS));
     value.tracker_cap     = TRACKER_COUNT_W'(TRACKERS);
-    value.read_credits    = 4'd8;
-    value.write_credits   = 4'd8;
+    value.read_credits    = CREDIT_W'(16);
+    value.write_credits   = CREDIT_W'(16);
     return value;
   endfunction
 
