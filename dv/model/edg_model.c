@@ -143,6 +143,7 @@ typedef struct channel {
   line_t *id_line[ID_COUNT];
   int64_t hold_until;
   uint64_t read_beats, write_beats, mem_errors, poison_beats, commands_seen;
+  int inflight[2], inflight_most[2];
 } channel_t;
 
 static int num_hosts = EDG_MAX_HOSTS;
@@ -178,6 +179,20 @@ static uint64_t host_requests[EDG_MAX_HOSTS];
 static uint64_t host_responses[EDG_MAX_HOSTS];
 static uint64_t host_errors[EDG_MAX_HOSTS];
 static uint64_t load_class_count[EDG_MAX_HOSTS][4];
+
+/* recent W beats, checked again when a release is known to have completed */
+#define RECENT_WRITES 1024
+typedef struct {
+  int64_t cycle;
+  const mapping_t *mapping;
+  int host;
+  int tag;
+} recent_write_t;
+static recent_write_t recent_writes[RECENT_WRITES];
+static unsigned recent_write_next;
+
+/* pool extents whose commands are left out of the second-class in-flight count */
+static unsigned char first_class_extent[EDG_EXTENTS];
 
 static double share_weight[EDG_MAX_HOSTS];
 static double share_ceiling[EDG_MAX_HOSTS];
@@ -461,6 +476,40 @@ int edg_model_ext_begin(int cmd, int owners, int index, int pool_extent, int rea
   return EDG_EXT_STATUS_OK;
 }
 
+static void candidate_drop(request_t *request, int drop)
+{
+  line_t *line = request->candidate[drop].line;
+  line_t *kept = request->candidate[1 - drop].line;
+  if (line && line != kept) {
+    pending_remove(line, request);
+    if (line->last_write[request->host] == request->uid) line->last_write[request->host] = 0;
+  }
+  if (drop == 0) request->candidate[0] = request->candidate[1];
+  request->candidate_count = 1;
+}
+
+/* requests at the port before the access phase of the EXT_CMD write see only the old map */
+void edg_model_ext_armed(int64_t access_cycle)
+{
+  if (extent_pending_index < 0) return;
+  for (int h = 0; h < num_hosts; h++)
+    for (int t = 0; t < (int)EDG_TAGS; t++) {
+      request_t *request = tag_table[h][t];
+      if (request && request->candidate_count == 2 && request->sent < access_cycle) candidate_drop(request, 1);
+    }
+}
+
+/* requests after the access phase of the status read that showed the end see only the new map */
+void edg_model_ext_settled(int64_t access_cycle)
+{
+  if (extent_pending_index < 0) return;
+  for (int h = 0; h < num_hosts; h++)
+    for (int t = 0; t < (int)EDG_TAGS; t++) {
+      request_t *request = tag_table[h][t];
+      if (request && request->candidate_count == 2 && request->sent > access_cycle) candidate_drop(request, 0);
+    }
+}
+
 /* the command has completed, and cycle is the earliest it can have done so */
 void edg_model_ext_end(int64_t cycle)
 {
@@ -468,7 +517,15 @@ void edg_model_ext_end(int64_t cycle)
   for (int h = 0; h < num_hosts; h++) {
     if (!(extent_pending_owners >> h & 1)) continue;
     mapping_t *old = extent_map[h][extent_pending_index];
-    if (extent_pending_cmd == EDG_EXT_CMD_RELEASE && old) old->dead_cycle = cycle;
+    if (extent_pending_cmd == EDG_EXT_CMD_RELEASE && old) {
+      old->dead_cycle = cycle;
+
+      /* a write that reached memory before the testbench saw the end */
+      for (int i = 0; i < RECENT_WRITES; i++)
+        if (recent_writes[i].mapping == old && recent_writes[i].cycle >= cycle)
+          fail(recent_writes[i].cycle, "host %d tag %d: write reached memory after its extent release completed at %lld",
+               recent_writes[i].host, recent_writes[i].tag, (long long)cycle);
+    }
     extent_map[h][extent_pending_index] = extent_next[h];
   }
   extent_pending_index = -1;
@@ -703,6 +760,19 @@ static void command_append(channel_t *channel, command_t *command)
   *link = command;
 }
 
+enum { INFLIGHT_ALL = 0, INFLIGHT_SECOND_CLASS = 1 };
+
+static void inflight_count(channel_t *channel, const line_t *line, int step)
+{
+  int second = !first_class_extent[(line->pool >> EDG_EXTENT_INDEX_SHIFT) & EDG_EXTENT_INDEX_MASK];
+  for (int which = 0; which < 2; which++) {
+    if (which == INFLIGHT_SECOND_CLASS && !second) continue;
+    channel->inflight[which] += step;
+    if (channel->inflight[which] > channel->inflight_most[which])
+      channel->inflight_most[which] = channel->inflight[which];
+  }
+}
+
 static line_t *accept_address(int channel_index, int id, int64_t address, int len, int size, int burst,
                               int64_t cycle, const char *kind)
 {
@@ -719,6 +789,7 @@ static line_t *accept_address(int channel_index, int id, int64_t address, int le
   channel->id_busy[id] = 1;
   channel->commands_seen++;
   line_t *line = line_get(pool_of(channel_index, channel_line));
+  inflight_count(channel, line, 1);
   channel->id_line[id] = line;
   if (line->inflight)
     fail(cycle, "channel %d %s id %d to pool line 0x%llx while an earlier command to that line is outstanding",
@@ -842,6 +913,11 @@ void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int l
     candidate_t *candidate = candidate_on(match, line);
     if (!mapping_live(candidate, cycle))
       fail(cycle, "host %d tag %d: write reached memory after its extent release completed", match->host, match->tag);
+    recent_write_t *recent = &recent_writes[recent_write_next++ % RECENT_WRITES];
+    recent->cycle = cycle;
+    recent->mapping = candidate->mapping;
+    recent->host = match->host;
+    recent->tag = match->tag;
     for (int i = 0; i < line->pending_count; i++) {
       request_t *other = line->pending[i];
       if (other != match && other->host == match->host && other->op != EDG_OP_RD && !other->issued &&
@@ -938,6 +1014,7 @@ void edg_mem_r_pop(int channel_index, int64_t cycle)
   channel->r_head = beat->next;
   if (!channel->r_head) channel->r_tail = NULL;
   channel->id_busy[beat->id] = 0;
+  inflight_count(channel, beat->line, -1);
   beat->line->inflight--;
   beat->line->completed_at = cycle;
   beat->snapshot->returned = 1;
@@ -968,6 +1045,7 @@ void edg_mem_b_pop(int channel_index, int64_t cycle)
   channel->b_head = beat->next;
   if (!channel->b_head) channel->b_tail = NULL;
   channel->id_busy[beat->id] = 0;
+  inflight_count(channel, beat->line, -1);
   beat->line->inflight--;
   beat->line->completed_at = cycle;
   if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
@@ -976,6 +1054,26 @@ void edg_mem_b_pop(int channel_index, int64_t cycle)
     beat->write->bresp = beat->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : beat->resp;
   }
   free(beat);
+}
+
+/* commands between the AR or AW handshake and the R or B handshake */
+void edg_mem_first_class_extent(int pool_extent, int first_class)
+{
+  first_class_extent[pool_extent & EDG_EXTENT_INDEX_MASK] = (unsigned char)(first_class != 0);
+}
+
+int edg_mem_inflight(int channel_index, int which, int most)
+{
+  channel_t *channel = &channels[channel_index];
+  which = which ? INFLIGHT_SECOND_CLASS : INFLIGHT_ALL;
+  return most ? channel->inflight_most[which] : channel->inflight[which];
+}
+
+void edg_mem_inflight_restart(int channel_index)
+{
+  channel_t *channel = &channels[channel_index];
+  channel->inflight_most[0] = channel->inflight[0];
+  channel->inflight_most[1] = channel->inflight[1];
 }
 
 int64_t edg_mem_same_line_gap(int gap) { return gap >= 0 && gap < GAP_BINS ? (int64_t)same_line_gap[gap] : 0; }
@@ -1031,6 +1129,7 @@ static void channel_clear(channel_t *channel)
   channel->aw_first = channel->aw_count = 0;
   memset(channel->id_busy, 0, sizeof(channel->id_busy));
   channel->hold_until = 0;
+  channel->inflight[0] = channel->inflight[1] = 0;
 }
 
 void edg_model_reset(int64_t cycle)

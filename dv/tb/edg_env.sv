@@ -110,7 +110,8 @@ package edg_env_pkg;
         agent[h].extent_pool.delete();
         agent[h].random_on = 1'b0;
         agent[h].queue.delete();
-        agent[h].set_allowance(8, 8, 0);
+        agent[h].first_error_valid = 1'b0;
+        agent[h].set_allowance(reset_read_allowance(), reset_write_allowance(), 0);
       end
     endtask
 
@@ -234,17 +235,32 @@ package edg_env_pkg;
     // one extent command, its status predicted by the model
     task extent_command(int cmd, int owners, int index, int pool, bit read_right, bit write_right,
                         output int status);
-      int     expected;
-      int     value;
-      longint last_busy;
-      longint start;
+      int expected;
+      extent_setup(cmd, owners, index, pool, read_right, write_right, expected);
+      extent_issue(cmd);
+      extent_wait(cmd, owners, index, pool, expected, status);
+    endtask
+
+    // owners and entry written, the model told what to expect
+    task extent_setup(int cmd, int owners, int index, int pool, bit read_right, bit write_right,
+                      output int expected);
       expected = edg_model_ext_begin(cmd, owners, index, pool, read_right, write_right, init_done,
                                      cycle_now);
       write(hdr("EDG_REG_EXT_OWNERS"), owners);
       write(hdr("EDG_REG_EXT_ENTRY"), place(index, "EDG_EXT_ENTRY_INDEX") | place(
             pool, "EDG_EXT_ENTRY_POOL_EXTENT") | place(read_right, "EDG_EXT_ENTRY_READ") | place(
             write_right, "EDG_EXT_ENTRY_WRITE"));
+    endtask
+
+    task extent_issue(int cmd);
       write(hdr("EDG_REG_EXT_CMD"), cmd);
+      edg_model_ext_armed(apb.access_cycle);
+    endtask
+
+    task extent_wait(int cmd, int owners, int index, int pool, int expected, output int status);
+      int     value;
+      longint last_busy;
+      longint start;
       last_busy = cycle_now;
       start = cycle_now;
       forever begin
@@ -269,7 +285,10 @@ package edg_env_pkg;
                  status,
                  expected
                  ));
-      if (expected == hdr("EDG_EXT_STATUS_OK")) edg_model_ext_end(last_busy + 1);
+      if (expected == hdr("EDG_EXT_STATUS_OK")) begin
+        edg_model_ext_settled(apb.access_cycle);
+        edg_model_ext_end(last_busy + 1);
+      end
 
       // every command ends with EXTENT_DONE, refused ones too
       read(hdr("EDG_REG_IRQ_STATUS"), value);
@@ -376,6 +395,8 @@ package edg_env_pkg;
 
     function void random_traffic(int host, bit on, int send_permille = 1000,
                                  int read_permille = 500, int write_permille = 300);
+      // a request prepared under the previous mix is dropped, so it cannot leak into the next phase
+      agent[host].have_next = 1'b0;
       agent[host].random_on = on;
       agent[host].send_permille = send_permille;
       agent[host].read_permille = read_permille;

@@ -2,6 +2,17 @@ package edg_tb_pkg;
 
   // reference model, memory model and register header
   import "DPI-C" function int edg_header(input string name);
+
+  // allowances after reset, from the CREDITS reset value of the register header
+  function automatic int reset_read_allowance();
+    return (edg_header("EDG_HOST_CREDITS_RESET") & edg_header("EDG_HOST_CREDITS_READ_MASK"))
+        >> edg_header("EDG_HOST_CREDITS_READ_SHIFT");
+  endfunction
+
+  function automatic int reset_write_allowance();
+    return (edg_header("EDG_HOST_CREDITS_RESET") & edg_header("EDG_HOST_CREDITS_WRITE_MASK"))
+        >> edg_header("EDG_HOST_CREDITS_WRITE_SHIFT");
+  endfunction
   import "DPI-C" function int edg_host_reg(
     input int host,
     input int offset
@@ -66,6 +77,8 @@ package edg_tb_pkg;
     input longint cycle
   );
   import "DPI-C" function void edg_model_ext_end(input longint cycle);
+  import "DPI-C" function void edg_model_ext_armed(input longint access_cycle);
+  import "DPI-C" function void edg_model_ext_settled(input longint access_cycle);
   import "DPI-C" function void edg_model_set_trace_base(input int base);
   import "DPI-C" function longint edg_model_pool_line(
     input int host,
@@ -127,6 +140,16 @@ package edg_tb_pkg;
   );
   import "DPI-C" function int edg_mem_aw_waiting(input int channel);
   import "DPI-C" function longint edg_mem_same_line_gap(input int gap);
+  import "DPI-C" function void edg_mem_first_class_extent(
+    input int pool_extent,
+    input int first_class
+  );
+  import "DPI-C" function int edg_mem_inflight(
+    input int channel,
+    input int second_class,
+    input int most
+  );
+  import "DPI-C" function void edg_mem_inflight_restart(input int channel);
   import "DPI-C" function int edg_mem_ready(
     input int channel,
     input longint cycle
@@ -223,6 +246,7 @@ package edg_tb_pkg;
   class edg_apb_driver;
     virtual edg_apb_if vif;
     int wait_limit = 16;
+    longint access_cycle;
 
     function new(virtual edg_apb_if vif);
       this.vif = vif;
@@ -251,6 +275,7 @@ package edg_tb_pkg;
       vif.pprot   = 3'b000;
       @(negedge vif.clk);
       vif.penable = 1'b1;
+      access_cycle = cycle_now;
       waits = 0;
       forever begin
         @(posedge vif.clk);
@@ -308,6 +333,9 @@ package edg_tb_pkg;
     bit                         expect_down;
     int                         went_down;
     int                         came_up;
+    int                         read_pulses;
+    int                         write_pulses;
+    int                         stale_cycles;
 
     // directed and random streams
     request_t                   queue               [        $];
@@ -341,6 +369,8 @@ package edg_tb_pkg;
     longint                     errors_seen;
     bit                         measure;
     int                         latencies           [        $];
+    int                         latency_channels    [        $];
+    int                         tag_channel         [TAG_COUNT];
     longint                     outstanding_sum;
     longint                     round_trip_sum;
     longint                     measure_cycles;
@@ -358,6 +388,10 @@ package edg_tb_pkg;
     function new(int id, virtual edg_host_if vif, int channel_bits);
       this.id = id;
       this.vif = vif;
+      read_allowance = reset_read_allowance();
+      write_allowance = reset_write_allowance();
+      next_read_allowance = read_allowance;
+      next_write_allowance = write_allowance;
       this.stream = id;
       this.channel_bits = channel_bits;
     endfunction
@@ -368,6 +402,8 @@ package edg_tb_pkg;
       pool_rsp_credits = 0;
       outstanding = 0;
       have_next = 1'b0;
+      read_pulses = 0;
+      write_pulses = 0;
       foreach (tag_busy[t]) tag_busy[t] = 1'b0;
     endfunction
 
@@ -504,7 +540,10 @@ package edg_tb_pkg;
       end else if (measure) begin
         served_lines++;
         round_trip_sum += cycle_now - tag_sent[tag];
-        if (tag_op[tag] == 0) latencies.push_back(int'(cycle_now - tag_sent[tag]));
+        if (tag_op[tag] == 0) begin
+          latencies.push_back(int'(cycle_now - tag_sent[tag]));
+          latency_channels.push_back(tag_channel[tag]);
+        end
       end
     endfunction
 
@@ -541,6 +580,7 @@ package edg_tb_pkg;
           tb_error($sformatf(
                    "host %0d got a read credit beyond its allowance of %0d", id, read_allowance));
         held_read++;
+        read_pulses++;
       end
       if (vif.write_credit === 1'b1) begin
         if (!active) tb_error($sformatf("host %0d got a write credit while inactive", id));
@@ -548,6 +588,7 @@ package edg_tb_pkg;
           tb_error($sformatf(
                    "host %0d got a write credit beyond its allowance of %0d", id, write_allowance));
         held_write++;
+        write_pulses++;
       end
       if (measure) begin
         outstanding_sum += outstanding;
@@ -571,7 +612,13 @@ package edg_tb_pkg;
       send(request, tag, request.op);
       tag_busy[tag] = 1'b1;
       tag_sent[tag] = cycle_now;
-      tag_op[tag]   = request.op;
+      tag_op[tag] = request.op;
+      tag_channel[tag] = -1;
+      if (measure) begin
+        longint pool;
+        pool = edg_model_pool_line(id, request.line);
+        if (pool >= 0) tag_channel[tag] = edg_channel_of(pool);
+      end
       outstanding++;
       sent++;
       if (request.op == 0) held_read--;
@@ -625,6 +672,16 @@ package edg_tb_pkg;
         send(random_request(), 0, 0);
         vif.rsp_credit = 1'b1;
         poke = 1'b0;
+        return;
+      end
+
+      // a host that kept its old credits sends on them
+      if (stale_cycles > 0 && !active) begin
+        request_t request;
+        request = random_request();
+        send(request, stale_cycles, request.op);
+        vif.rsp_credit = 1'b1;
+        stale_cycles--;
         return;
       end
       if (!active || violation_sent) return;
@@ -724,15 +781,18 @@ package edg_tb_pkg;
       measure = 1'b1;
       served_lines = 0;
       latencies.delete();
+      latency_channels.delete();
       outstanding_sum = 0;
       round_trip_sum  = 0;
       measure_cycles  = 0;
     endfunction
 
-    function int latency_percentile(int percent);
+    // channel -1 takes every read
+    function int latency_percentile(int percent, int channel = -1);
       int sorted[$];
       int index;
-      sorted = latencies;
+      foreach (latencies[i])
+      if (channel < 0 || latency_channels[i] == channel) sorted.push_back(latencies[i]);
       sorted.sort();
       if (sorted.size() == 0) return -1;
       index = (sorted.size() * percent + 99) / 100 - 1;

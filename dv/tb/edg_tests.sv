@@ -43,7 +43,7 @@ package edg_tests_pkg;
       edg_model_set_trace_base(base);
     endtask
 
-    task run(string name);
+    virtual task run(string name);
       case (name)
         "smoke_all_ops":            smoke_all_ops();
         "same_line_same_cycle":     same_line_same_cycle();
@@ -745,6 +745,7 @@ package edg_tests_pkg;
         for (int h = 0; h < env.hosts; h++) begin
           env.agent[h].random_on = 1'b0;
           env.agent[h].queue.delete();
+          env.agent[h].first_error_valid = 1'b0;
           env.agent[h].extent_index.delete();
           env.agent[h].extent_pool.delete();
         end
@@ -816,11 +817,12 @@ package edg_tests_pkg;
         int read_written;
         int write_written;
         read_allowance = step == 0 ? 3 : step == 1 ? 1 : step == 2 ? 8 : step == 3 ? 5 : 1;
-        write_allowance = step == 0 ? 5 : step == 1 ? 8 : step == 2 ? 2 : step == 3 ? 1 : 8;
+        write_allowance = step == 0 ? 5 : step == 1 ? 8 : step == 2 ? 2 : step == 3 ? 1 :
+            hdr("EDG_HOST_CREDITS_MAX");
 
-        // the last step writes 0 and 12, which are used as 1 and 8
+        // the last step writes 0 and four above the largest allowance, which are used as 1 and the largest
         read_written = step == 4 ? 0 : read_allowance;
-        write_written = step == 4 ? 12 : write_allowance;
+        write_written = step == 4 ? hdr("EDG_HOST_CREDITS_MAX") + 4 : write_allowance;
         env.write(env.hreg(0, "EDG_HREG_CREDITS"), env.place(read_written, "EDG_HOST_CREDITS_READ"
                   ) | env.place(write_written, "EDG_HOST_CREDITS_WRITE"));
         env.agent[0].set_allowance(read_allowance, write_allowance, cycle_now + 8);
@@ -841,7 +843,7 @@ package edg_tests_pkg;
       end
 
       env.write(env.hreg(0, "EDG_HREG_CREDITS"), hdr("EDG_HOST_CREDITS_RESET"));
-      env.agent[0].set_allowance(8, 8, cycle_now + 8);
+      env.agent[0].set_allowance(reset_read_allowance(), reset_write_allowance(), cycle_now + 8);
       env.commit();
 
       // no tracker entry at all: what the host holds and has in the pool stays within each share

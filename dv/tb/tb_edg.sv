@@ -5,6 +5,7 @@ module tb_edg
   import edg_tb_pkg::*;
   import edg_env_pkg::*;
   import edg_tests_pkg::*;
+  import edg_pool_tests_pkg::*;
 #(
     parameter int NUM_HOSTS = 8,
     parameter int NUM_CHANNELS = 4,
@@ -245,12 +246,12 @@ module tb_edg
     );
   end
 
-  edg_env   env;
-  edg_tests tests;
+  edg_env        env;
+  edg_pool_tests tests;
 
   // cycle count, watchdog, model errors
-  longint   cycle_limit;
-  int       model_errors_seen;
+  longint        cycle_limit;
+  int            model_errors_seen;
 
   always @(posedge clk) begin
     cycle_now <= cycle_now + 1;
