@@ -7,9 +7,14 @@ A mutant is killed when its test fails; a run that does not build is reported as
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
+
+
+# a compile or elaboration message of the simulator or of the lint tools, as opposed to a failed check
+BUILD_ERROR = re.compile(r"^\S+:\d+(:\d+)?: error:|^%Error|cannot read the option file", re.M)
 
 
 def read_table(path):
@@ -22,6 +27,33 @@ def read_table(path):
     return rows
 
 
+def locate(lines, row):
+    """The drawn line, followed when edits above it have moved it; None when its text is gone."""
+    number = row["line"] - 1
+    def code(text):
+        return text.split("//", 1)[0].strip()
+
+    if number < len(lines) and code(lines[number]) == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if code(text) == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def read_survivors(path):
+    """Mutants proved equivalent or waived, with the proof or the reason."""
+    accepted = {}
+    file = pathlib.Path(path)
+    if file.exists():
+        for line in file.read_text().splitlines():
+            if line and not line.startswith("#"):
+                identifier, verdict, reason = line.split("\t")
+                accepted[identifier] = (verdict, reason)
+    waived = [key for key, (verdict, _) in accepted.items() if verdict == "waived"]
+    if len(waived) > 2:
+        sys.exit(f"{len(waived)} mutants waived, at most two may be")
+    return accepted
+
+
 def run_one(row, args):
     copy = pathlib.Path(args.work) / row["id"]
     if copy.exists():
@@ -29,10 +61,10 @@ def run_one(row, args):
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    original = lines[row["line"] - 1]
-    if row["old"] not in original:
+    index = locate(lines, row)
+    if index is None:
         return row, "line gone", ""
-    lines[row["line"] - 1] = original.replace(row["old"], row["new"], 1)
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     command = f"make -s {row['test']} BUILD_DIR=build JOBS=1"
     result = subprocess.run(command, shell=True, cwd=copy, capture_output=True, text=True, timeout=args.timeout)
@@ -40,7 +72,8 @@ def run_one(row, args):
     (copy / "mutant.log").write_text(output)
     if result.returncode == 0:
         return row, "survived", output
-    if "does not build" in output or "syntax error" in output.lower() or "%Error" in output:
+    logs = "".join(path.read_text(errors="replace") for path in (copy / "build").rglob("*.log"))
+    if BUILD_ERROR.search(output + logs):
         return row, "does not build", output
     return row, "killed", output
 
@@ -52,9 +85,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="", help="comma-separated ids")
+    parser.add_argument("--survivors", default="dv/mutants/survivors.tsv")
     args = parser.parse_args()
 
     rows = read_table(args.table)
+    accepted = read_survivors(args.survivors)
+    for row in rows:
+        if row["id"] in accepted:
+            print(f"{row['id']}  {accepted[row['id']][0]:15s} {row['file']}:{row['line']}  {accepted[row['id']][1]}")
+    rows = [row for row in rows if row["id"] not in accepted]
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
@@ -65,7 +104,7 @@ def main():
             print(f"{row['id']}  {verdict:15s} {row['file']}:{row['line']}  {row['test']}", flush=True)
             results.append(verdict)
     killed = results.count("killed")
-    print(f"{killed} killed, {len(results) - killed} not killed")
+    print(f"{killed} killed, {len(results) - killed} not killed, {len(accepted)} proved equivalent or waived")
     return 0 if killed == len(results) else 1
 
 
