@@ -67,6 +67,9 @@ var
   -- strict mode issue queue, every entry in commit order
   commit_queue: Queue;
 
+  -- successors found by the completions of the previous cycle, at most two
+  woken: Queue;
+
   -- observer: granted and not yet issued, per line in grant order
   grant_order: array [Line] of Queue;
 
@@ -123,6 +126,16 @@ end;
 function at_memory(e: Entry): boolean;
 begin
   return cam[e].valid & cam[e].phase = ISSUED;
+end;
+
+function is_woken(e: Entry): boolean;
+begin
+  for i := 0 to 1 do
+    if i < woken.count then
+      if woken.item[i] = e then return true; end;
+    end;
+  end;
+  return false;
 end;
 
 function may_complete(e: Entry): boolean;
@@ -223,17 +236,25 @@ begin
     end;
   end;
 
-  -- completions wake successors
+  -- registered wakes of the previous cycle
+  for i := 0 to 1 do
+    if i < woken.count then
+      successor := woken.item[i];
+      assert cam[successor].valid & cam[successor].phase = WAITING "wake-up of an entry that is not waiting";
+      cam[successor].phase := READY;
+      if STRICT_ORDER = 0 then
+        push(wake_queue, successor);
+      end;
+    end;
+  end;
+  clear_queue(woken);
+
+  -- completions register the wake of their successors for the next cycle
   for f: Entry do
     if completing[f] then
       assert at_memory(f) "completion of an entry not at memory";
       if cam[f].has_successor then
-        successor := cam[f].successor;
-        assert cam[successor].valid & cam[successor].phase = WAITING "wake-up of an entry that is not waiting";
-        cam[successor].phase := READY;
-        if STRICT_ORDER = 0 then
-          push(wake_queue, successor);
-        end;
+        push(woken, cam[f].successor);
       end;
       clear_entry(f);
     end;
@@ -315,6 +336,7 @@ startstate "reset"
   clear_queue(wake_queue);
   clear_queue(new_queue);
   clear_queue(commit_queue);
+  clear_queue(woken);
   for l: Line do
     clear_queue(grant_order[l]);
   end;
@@ -421,13 +443,22 @@ invariant "successor is a waiting entry of the same line"
 
 invariant "waiting entry has exactly one predecessor"
   forall w: Entry do
-    (cam[w].valid & cam[w].phase = WAITING)
+    (cam[w].valid & cam[w].phase = WAITING & !is_woken(w))
       -> exists p: Entry do
            cam[p].valid & cam[p].has_successor & cam[p].successor = w
            & forall q: Entry do
                (q != p & cam[q].valid & cam[q].has_successor) -> cam[q].successor != w
              endforall
          endexists
+  endforall;
+
+invariant "woken entry is waiting and has no predecessor"
+  forall w: Entry do
+    is_woken(w)
+      -> (cam[w].valid & cam[w].phase = WAITING
+          & forall p: Entry do
+              (cam[p].valid & cam[p].has_successor) -> cam[p].successor != w
+            endforall)
   endforall;
 
 -- progress

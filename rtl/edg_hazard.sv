@@ -31,11 +31,11 @@ module edg_hazard
   entry_vector_t                    entry_valid_q;
   entry_vector_t                    entry_youngest_q;
   entry_vector_t                    entry_waiting_q;
-  entry_vector_t                    entry_strict_q;
   entry_vector_t                    successor_valid_q;
-  logic          [ POOL_LINE_W-1:0] entry_line_q       [TRACKERS];
-  index_t                           successor_entry_q  [TRACKERS];
-  index_t                           next_entry_q       [TRACKERS];
+  entry_vector_t                    successor_strict_q;
+  logic          [ POOL_LINE_W-1:0] entry_line_q              [TRACKERS];
+  index_t                           successor_entry_q         [TRACKERS];
+  index_t                           next_entry_q              [TRACKERS];
 
   // pipeline
   issue_t                           request_h1;
@@ -46,6 +46,8 @@ module edg_hazard
   logic          [TRACKER_ID_W-1:0] request_h2_entry_q;
   logic          [ POOL_LINE_W-1:0] request_h2_line_q;
   entry_vector_t                    predecessor_h2_q;
+  index_t                           predecessor_index_h2;
+  logic                             predecessor_completing_h2;
   logic                             linked_h2;
   logic                             ready_h2;
   entry_vector_t                    link_write_h2;
@@ -55,6 +57,10 @@ module edg_hazard
   entry_vector_t                    complete_hit;
   logic          [ COMPLETIONS-1:0] woken_valid;
   index_t        [ COMPLETIONS-1:0] woken_entry;
+  logic          [ COMPLETIONS-1:0] woken_strict;
+  logic          [ COMPLETIONS-1:0] woken_valid_q;
+  index_t        [ COMPLETIONS-1:0] woken_entry_q;
+  logic          [ COMPLETIONS-1:0] woken_strict_q;
   logic          [ COMPLETIONS-1:0] wake_push;
   entry_vector_t                    wake_hit;
 
@@ -68,9 +74,16 @@ module edg_hazard
   logic                             order_valid;
   index_t                           order_head;
   count_t                           order_count;
+  index_t                           order_tail;
+
+  // The order list links are written from the tail instead, and the wake list tail is not
+  // needed outside the list.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                             order_link_valid;
   index_t                           order_link_index;
   index_t                           order_link_entry;
+  index_t                           wake_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             order_push;
   logic                             order_ready;
   logic                             order_turn;
@@ -116,6 +129,15 @@ module edg_hazard
       value = value | (lines[i] & {POOL_LINE_W{index == index_t'(i)}});
     end
     return value;
+  endfunction
+
+  function automatic index_t encode(input entry_vector_t onehot);
+    index_t index;
+    index = '0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      index = index | (index_t'(i) & {INDEX_W{onehot[i]}});
+    end
+    return index;
   endfunction
 
   // Entries are below TRACKERS, so the bits above the index are zero.
@@ -175,23 +197,64 @@ module edg_hazard
   end
 
   // h2 resolve
-  // The registered match is one-hot, so it serves as the link write enable without an
-  // encoder. A predecessor that completes in this cycle leaves the new entry ready.
-  assign linked_h2     = request_h2_valid_q && |(predecessor_h2_q & entry_valid_q & ~complete_hit);
-  assign ready_h2      = request_h2_valid_q && !linked_h2;
+  // The registered match is one-hot, so it serves as the link write enable. A predecessor
+  // that completes in this cycle leaves the new entry ready. Its index is encoded from the
+  // register and compared with the completing entries, to keep the late completion off a
+  // reduction over every entry.
+  assign predecessor_index_h2 = encode(predecessor_h2_q);
+
+  always_comb begin
+    predecessor_completing_h2 = 1'b0;
+    for (int unsigned k = 0; k < COMPLETIONS; k++) begin
+      if (tracker_hazard_complete_i[k].valid &&
+          (tracker_hazard_complete_i[k].entry == TRACKER_ID_W'(predecessor_index_h2))) begin
+        predecessor_completing_h2 = 1'b1;
+      end
+    end
+  end
+
+  assign linked_h2 = request_h2_valid_q && |(predecessor_h2_q & entry_valid_q) &&
+      !predecessor_completing_h2;
+  assign ready_h2 = request_h2_valid_q && !linked_h2;
   assign link_write_h2 = linked_h2 ? predecessor_h2_q : '0;
-  assign new_write_h2  = request_h2_valid_q ? decode(request_h2_entry_q) : '0;
+  assign new_write_h2 = request_h2_valid_q ? decode(request_h2_entry_q) : '0;
 
   // wake successors
+  // The successor read is registered and the wake takes effect one cycle after the
+  // completion, because the read and the list push do not fit in one cycle behind the
+  // completion. The woken entry stays waiting until then.
   always_comb begin
-    wake_hit = '0;
     for (int unsigned k = 0; k < COMPLETIONS; k++) begin
       woken_entry[k] = link_at(successor_entry_q, index_of(tracker_hazard_complete_i[k].entry));
       woken_valid[k] = tracker_hazard_complete_i[k].valid &&
           flag_at(successor_valid_q, index_of(tracker_hazard_complete_i[k].entry));
-      wake_push[k] = woken_valid[k] && !flag_at(entry_strict_q, woken_entry[k]);
+      woken_strict[k] = flag_at(successor_strict_q, index_of(tracker_hazard_complete_i[k].entry));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      woken_valid_q <= '0;
+    end else begin
+      woken_valid_q <= woken_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < COMPLETIONS; k++) begin
       if (woken_valid[k]) begin
-        wake_hit = wake_hit | decode(TRACKER_ID_W'(woken_entry[k]));
+        woken_entry_q[k]  <= woken_entry[k];
+        woken_strict_q[k] <= woken_strict[k];
+      end
+    end
+  end
+
+  always_comb begin
+    wake_hit = '0;
+    for (int unsigned k = 0; k < COMPLETIONS; k++) begin
+      wake_push[k] = woken_valid_q[k] && !woken_strict_q[k];
+      if (woken_valid_q[k]) begin
+        wake_hit = wake_hit | decode(TRACKER_ID_W'(woken_entry_q[k]));
       end
     end
   end
@@ -202,14 +265,12 @@ module edg_hazard
       entry_valid_q     <= '0;
       entry_youngest_q  <= '0;
       entry_waiting_q   <= '0;
-      entry_strict_q    <= '0;
       successor_valid_q <= '0;
     end else begin
       entry_valid_q <= (entry_valid_q & ~complete_hit) | new_write_h2;
       entry_youngest_q <= (entry_youngest_q & ~complete_hit & ~link_write_h2) | new_write_h2;
       entry_waiting_q   <= (entry_waiting_q & ~wake_hit & ~new_write_h2) |
           (linked_h2 ? new_write_h2 : '0);
-      entry_strict_q <= (entry_strict_q & ~new_write_h2) | (strict_order_i ? new_write_h2 : '0);
       successor_valid_q <= (successor_valid_q & ~complete_hit) | link_write_h2;
     end
   end
@@ -218,7 +279,10 @@ module edg_hazard
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (new_write_h2[i]) entry_line_q[i] <= request_h2_line_q;
-      if (link_write_h2[i]) successor_entry_q[i] <= index_of(request_h2_entry_q);
+      if (link_write_h2[i]) begin
+        successor_entry_q[i]  <= index_of(request_h2_entry_q);
+        successor_strict_q[i] <= strict_order_i;
+      end
     end
   end
 
@@ -242,7 +306,7 @@ module edg_hazard
       .clk         (clk),
       .rst_n       (rst_n),
       .push_i      (wake_push),
-      .push_entry_i(woken_entry),
+      .push_entry_i(woken_entry_q),
       .pop_i       (wake_pop),
       .next_entry_i(link_at(next_entry_q, wake_head)),
       .link_valid_o(wake_link_valid),
@@ -250,6 +314,7 @@ module edg_hazard
       .link_entry_o(wake_link_entry),
       .valid_o     (wake_valid),
       .head_o      (wake_head),
+      .tail_o      (wake_tail),
       .count_o     (wake_count)
   );
 
@@ -268,6 +333,7 @@ module edg_hazard
       .link_entry_o(order_link_entry),
       .valid_o     (order_valid),
       .head_o      (order_head),
+      .tail_o      (order_tail),
       .count_o     (order_count)
   );
 
@@ -282,6 +348,9 @@ module edg_hazard
   end
 
   // list links, at most three per cycle and never on the same entry
+  // The order tail takes the entry in H2 as its next link whether or not that entry is
+  // pushed, which keeps the completion compare off the write enable. The link is read only
+  // after a push, and a push writes the same value.
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       for (int unsigned k = 0; k < COMPLETIONS; k++) begin
@@ -289,8 +358,8 @@ module edg_hazard
           next_entry_q[i] <= wake_link_entry[k];
         end
       end
-      if (order_link_valid && (order_link_index == index_t'(i))) begin
-        next_entry_q[i] <= order_link_entry;
+      if (request_h2_valid_q && order_valid && (order_tail == index_t'(i))) begin
+        next_entry_q[i] <= index_of(request_h2_entry_q);
       end
     end
   end
@@ -316,8 +385,9 @@ module edg_hazard
   assign hazard_tracker_issue_o.line = issue_line_q;
 
   // arbiter ready
-  assign backlog = BACKLOG_W'(wake_count) + BACKLOG_W'(order_count) + BACKLOG_W'(issue_valid_q) +
-      BACKLOG_W'(request_h2_valid_q) + BACKLOG_W'(request_h1.valid) + BACKLOG_W'(1'b1);
+  assign backlog = BACKLOG_W'(wake_count) + BACKLOG_W'(wake_push[0]) + BACKLOG_W'(wake_push[1]) +
+      BACKLOG_W'(order_count) + BACKLOG_W'(issue_valid_q) + BACKLOG_W'(request_h2_valid_q) +
+      BACKLOG_W'(request_h1.valid) + BACKLOG_W'(1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,6 +16,7 @@ module edg_hazard_list
     output logic [         PUSHES-1:0][INDEX_W-1:0] link_entry_o,
     output logic                                    valid_o,
     output logic [        INDEX_W-1:0]              head_o,
+    output logic [        INDEX_W-1:0]              tail_o,
     output logic [TRACKER_COUNT_W-1:0]              count_o
 );
 
@@ -81,6 +82,7 @@ module edg_hazard_list
 
   assign valid_o = valid_q;
   assign head_o  = head_q;
+  assign tail_o  = tail_q;
   assign count_o = count_q;
 
 endmodule

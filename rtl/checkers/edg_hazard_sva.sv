@@ -4,28 +4,34 @@ module edg_hazard_sva
     parameter  int unsigned TRACKERS = 192,
     localparam int unsigned INDEX_W  = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         arbiter_hazard_grant_valid_i,
-    input logic      [TRACKER_ID_W-1:0] arbiter_hazard_grant_entry_i,
-    input logic      [ POOL_LINE_W-1:0] arbiter_hazard_grant_line_i,
-    input logic                         pipe_match_h1,
-    input logic                         order_turn,
-    input complete_t [             1:0] tracker_hazard_complete_i,
-    input issue_t                       hazard_tracker_issue_o,
-    input logic                         tracker_hazard_issue_ready_i,
-    input logic      [    TRACKERS-1:0] entry_valid_q,
-    input logic      [    TRACKERS-1:0] entry_youngest_q,
-    input logic      [    TRACKERS-1:0] entry_waiting_q,
-    input logic      [    TRACKERS-1:0] successor_valid_q,
-    input logic      [ POOL_LINE_W-1:0] entry_line_q                [TRACKERS],
-    input logic      [     INDEX_W-1:0] successor_entry_q           [TRACKERS],
-    input logic                         request_h2_valid_q,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      arbiter_hazard_grant_valid_i,
+    input logic      [TRACKER_ID_W-1:0]              arbiter_hazard_grant_entry_i,
+    input logic      [ POOL_LINE_W-1:0]              arbiter_hazard_grant_line_i,
+    input logic                                      pipe_match_h1,
+    input logic                                      order_turn,
+    input complete_t [             1:0]              tracker_hazard_complete_i,
+    input issue_t                                    hazard_tracker_issue_o,
+    input logic                                      tracker_hazard_issue_ready_i,
+    input logic      [    TRACKERS-1:0]              entry_valid_q,
+    input logic      [    TRACKERS-1:0]              entry_youngest_q,
+    input logic      [    TRACKERS-1:0]              entry_waiting_q,
+    input logic      [    TRACKERS-1:0]              successor_valid_q,
+    input logic      [ POOL_LINE_W-1:0]              entry_line_q                [TRACKERS],
+    input logic      [     INDEX_W-1:0]              successor_entry_q           [TRACKERS],
+    input logic                                      request_h2_valid_q,
     // only the index bits are compared, because entries are below TRACKERS
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic      [TRACKER_ID_W-1:0] request_h2_entry_q,
+    input logic      [TRACKER_ID_W-1:0]              request_h2_entry_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [    TRACKERS-1:0] predecessor_h2_q
+    input logic      [    TRACKERS-1:0]              predecessor_h2_q,
+    input logic      [             1:0]              woken_valid_q,
+    input logic      [             1:0][INDEX_W-1:0] woken_entry_q,
+    input logic                                      order_valid,
+    input logic      [     INDEX_W-1:0]              order_tail,
+    input logic      [             1:0]              wake_link_valid,
+    input logic      [             1:0][INDEX_W-1:0] wake_link_index
 );
 
   // The assertions are disabled through a copy of the reset, because the linter reports a
@@ -41,6 +47,8 @@ module edg_hazard_sva
   logic                line_issued_twice;
   logic                successor_broken;
   logic                grant_meets_completion;
+  logic                grant_meets_wake;
+  logic                woken_linked;
 
   assign checker_off = !rst_n;
   assign issue_fire  = hazard_tracker_issue_o.valid && tracker_hazard_issue_ready_i;
@@ -123,6 +131,29 @@ module edg_hazard_sva
     end
   end
 
+  // a grant in H1 names the line of an entry whose wake is registered
+  always_comb begin
+    grant_meets_wake = 1'b0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (arbiter_hazard_grant_valid_i && woken_valid_q[k] &&
+          (entry_line_q[woken_entry_q[k]] == arbiter_hazard_grant_line_i)) begin
+        grant_meets_wake = 1'b1;
+      end
+    end
+  end
+
+  // a registered wake names an entry that some predecessor still links
+  always_comb begin
+    woken_linked = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (woken_valid_q[k] && successor_valid_q[i] && (successor_entry_q[i] == woken_entry_q[k])) begin
+          woken_linked = 1'b1;
+        end
+      end
+    end
+  end
+
   // inputs
   a_grant_entry_range :
   assert property (@(posedge clk) disable iff (checker_off)
@@ -171,6 +202,26 @@ module edg_hazard_sva
   assert property (@(posedge clk) disable iff (checker_off)
     ((entry_youngest_q | entry_waiting_q | issued_q) & ~entry_valid_q) == '0);
 
+  // registered wakes
+  a_woken_waiting :
+  assert property (@(posedge clk) disable iff (checker_off)
+    (!woken_valid_q[0] || (entry_valid_q[woken_entry_q[0]] && entry_waiting_q[woken_entry_q[0]])) &&
+    (!woken_valid_q[1] || (entry_valid_q[woken_entry_q[1]] && entry_waiting_q[woken_entry_q[1]])));
+
+  a_woken_distinct :
+  assert property (@(posedge clk) disable iff (checker_off)
+    woken_valid_q[0] && woken_valid_q[1] |-> (woken_entry_q[0] != woken_entry_q[1]));
+
+  a_woken_unlinked :
+  assert property (@(posedge clk) disable iff (checker_off) !woken_linked);
+
+  // lists
+  a_link_writes_apart :
+  assert property (@(posedge clk) disable iff (checker_off)
+    request_h2_valid_q && order_valid |->
+      !(wake_link_valid[0] && (wake_link_index[0] == order_tail)) &&
+      !(wake_link_valid[1] && (wake_link_index[1] == order_tail)));
+
   // issue
   a_issue_valid_entry :
   assert property (@(posedge clk) disable iff (checker_off)
@@ -217,6 +268,9 @@ module edg_hazard_sva
     successor_valid_q[tracker_hazard_complete_i[0].entry[INDEX_W-1:0]] &&
     successor_valid_q[tracker_hazard_complete_i[1].entry[INDEX_W-1:0]]);
 
+  c_grant_at_wake :
+  cover property (@(posedge clk) disable iff (checker_off) grant_meets_wake);
+
   c_order_turn :
   cover property (@(posedge clk) disable iff (checker_off) order_turn);
 
@@ -243,5 +297,11 @@ bind edg_hazard edg_hazard_sva #(
     .successor_entry_q           (successor_entry_q),
     .request_h2_valid_q          (request_h2_valid_q),
     .request_h2_entry_q          (request_h2_entry_q),
-    .predecessor_h2_q            (predecessor_h2_q)
+    .predecessor_h2_q            (predecessor_h2_q),
+    .woken_valid_q               (woken_valid_q),
+    .woken_entry_q               (woken_entry_q),
+    .order_valid                 (order_valid),
+    .order_tail                  (order_tail),
+    .wake_link_valid             (wake_link_valid),
+    .wake_link_index             (wake_link_index)
 );

@@ -361,6 +361,97 @@ module tb_edg_hazard;
     end_case();
   endtask
 
+  // The successor read is registered, so a woken entry joins the wake list one cycle after
+  // the completion. In that cycle a second completion comes, of line Y, and a grant of X or
+  // Y is placed around it. Each line must still issue in grant order.
+  task automatic case_delayed_wake(int port, int offset, bit on_y);
+    int p;
+    int w;
+    int q;
+    int v;
+    int g;
+    int done;
+    start_case($sformatf(
+               "delayed wake, completions on port %0d then %0d, grant of %s at %0d",
+               port,
+               1 - port,
+               on_y ? "Y" : "X",
+               offset
+               ));
+    send(LINE_X, p);
+    send(LINE_Y, q);
+    wait_issued(p);
+    wait_issued(q);
+    send(LINE_X, w);
+    send(LINE_Y, v);
+    idle(4);
+    for (int t = -1; t < 3; t++) begin
+      if (t == 0) begin
+        bench.force_complete[port] = p;
+        done = bench.cycle;
+      end
+      if (t == 1) bench.force_complete[1-port] = q;
+      if (t == offset) send(on_y ? LINE_Y : LINE_X, g);
+      else tick();
+    end
+    wait_issued(w);
+    wait_issued(v);
+    $display("wake to issue: %0d cycles from the completion", bench.issued_cycle[w] - done);
+    bench.expect_that(bench.issued_cycle[w] > done,
+                      "woken entry issued before its predecessor completed");
+    bench.expect_that(bench.issued_cycle[v] > done + 1,
+                      "woken entry issued before its predecessor completed");
+    idle(10);
+    bench.expect_that(bench.issued_cycle[g] < 0, "grant issued ahead of the entry it follows");
+    if (on_y) finish_at(v, port);
+    else finish_at(w, port);
+    wait_issued(g);
+    end_case();
+  endtask
+
+  // The order list is left empty with its tail on t, and t is granted again, woken and
+  // linked to w in the wake list, while v holds the stalled issue register. A later linked
+  // grant g must not disturb the link from t to w.
+  task automatic case_stale_order_tail();
+    localparam logic [POOL_LINE_W-1:0] LINE_V = LINE_X + POOL_LINE_W'(8);
+    int p1;
+    int p2;
+    int p3;
+    int t;
+    int v;
+    int w;
+    int g;
+    start_case("order tail left on an entry that moved to the wake list");
+    send(LINE_Y, p1);
+    send(LINE_Z, p2);
+    send(LINE_V, p3);
+    send(LINE_X, t);
+    wait_issued(p1);
+    wait_issued(p2);
+    wait_issued(p3);
+    wait_issued(t);
+    finish_at(t, 0);
+    idle(5);
+    send_entry(LINE_Y, t);
+    send(LINE_Z, w);
+    send(LINE_V, v);
+    bench.ready_percent = 0;
+    idle(2);
+    finish_at(p3, 0);
+    idle(3);
+    bench.expect_that(issue.valid && issue.entry == TRACKER_ID_W'(v), "issue register not held");
+    finish_at(p1, 0);
+    finish_at(p2, 1);
+    send(LINE_Y, g);
+    idle(4);
+    bench.ready_percent = 100;
+    wait_issued(t);
+    wait_issued(w);
+    bench.expect_that(bench.issued_cycle[g] < 0,
+                      "entry issued while its predecessor was in flight");
+    end_case();
+  endtask
+
   // counterexamples of the hazard pipeline model
 
   // HZ-1: without the H2 priority, c in H1 still sees a as youngest while b in H2 links it,
@@ -523,6 +614,13 @@ module tb_edg_hazard;
     for (int port = 0; port < 2; port++) begin
       for (int offset = -1; offset < 2; offset++) case_model_completion(port, offset);
     end
+    for (int port = 0; port < 2; port++) begin
+      for (int offset = -1; offset < 3; offset++) begin
+        case_delayed_wake(port, offset, 1'b0);
+        case_delayed_wake(port, offset, 1'b1);
+      end
+    end
+    case_stale_order_tail();
     case_wake_first();
     case_wake_burst();
     case_backlog();
