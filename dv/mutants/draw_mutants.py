@@ -88,7 +88,7 @@ def main():
     table = pathlib.Path(args.table)
     rows = table.read_text().splitlines() if table.exists() else []
     taken = {tuple(row.split("\t")[1:3]) for row in rows if row and not row.startswith("#")}
-    next_id = 1 + sum(1 for row in rows if row and not row.startswith("#"))
+    next_id = 1 + max((int(row.split("\t")[0][1:]) for row in rows if row and not row.startswith("#")), default=0)
     added = []
     for unit, test, file_list in args.unit:
         drawn = shuffled(candidates(file_list.split(",")), args.seed)
