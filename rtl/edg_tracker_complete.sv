@@ -135,6 +135,7 @@ module edg_tracker_complete
   // c2, entry fields of the completed entries
   logic  [1:0] done2_valid_q;
   done_t [1:0] done2_q;
+  logic  [1:0] second_done2_q;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     assign complete_entries_index_o[side] = beat1_q[side].entry;
@@ -145,8 +146,13 @@ module edg_tracker_complete
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) done2_valid_q[side] <= 1'b0;
-      else done2_valid_q[side] <= beat1_valid_q[side];
+      if (!rst_n) begin
+        done2_valid_q[side]  <= 1'b0;
+        second_done2_q[side] <= 1'b0;
+      end else begin
+        done2_valid_q[side]  <= beat1_valid_q[side];
+        second_done2_q[side] <= beat1_valid_q[side] && !entries_complete_first_class_i[side];
+      end
     end
 
     always_ff @(posedge clk) begin
@@ -161,8 +167,7 @@ module edg_tracker_complete
     assign tracker_extent_done_o[side].valid = done2_valid_q[side] && done2_q[side].is_host;
     assign tracker_extent_done_o[side].host = done2_q[side].host;
     assign tracker_extent_done_o[side].epoch = done2_q[side].epoch;
-    assign tracker_arbiter_second_done_o[side] = beat1_valid_q[side] &&
-        !entries_complete_first_class_i[side];
+    assign tracker_arbiter_second_done_o[side] = second_done2_q[side];
     assign complete_ready_push_o[side] = done2_valid_q[side];
     assign complete_ready_entry_o[side] = done2_q[side].entry;
     assign complete_ready_host_o[side] = done2_q[side].host;

@@ -91,13 +91,10 @@ module edg_tracker_entries
         entry_q[complete_entries_index_i[side]].first_class;
   end
 
-  // free list
+  // free list, kept for the checker
   logic [TRACKERS-1:0] free_q;
   logic [TRACKERS-1:0] free_set;
   logic [TRACKERS-1:0] free_clear;
-  logic [TRACKERS-1:0] candidate_pool;
-  logic [ENTRY_W-1:0] candidate_entry;
-  logic candidate_valid;
   logic [ENTRY_W-1:0] offer_entry_q;
   logic offer_valid_q;
 
@@ -116,28 +113,61 @@ module edg_tracker_entries
     end
   end
 
-  // The offered entry is masked out of the search, so a pick in this cycle
-  // finds a different entry for the next one.
-  always_comb begin
-    candidate_pool = free_q | free_set;
-    if (offer_valid_q) candidate_pool[offer_entry_q] = 1'b0;
-    candidate_entry = '0;
-    candidate_valid = 1'b0;
-    for (int unsigned e = 0; e < TRACKERS; e++) begin
-      if (candidate_pool[e] && !candidate_valid) begin
-        candidate_entry = ENTRY_W'(e);
-        candidate_valid = 1'b1;
-      end
-    end
+  // Every entry is pushed once by the fill counter after reset, so the queue
+  // needs no initial contents. A release in the same cycle goes first and the
+  // fill waits a cycle.
+  localparam int unsigned FILL_W = $clog2(TRACKERS + 1);
+
+  logic [FILL_W-1:0] fill_count_q;
+  logic filling;
+  logic queue_push;
+  logic [ENTRY_W-1:0] queue_push_entry;
+  logic store_push;
+  logic store_pop;
+  logic store_empty;
+  logic [ENTRY_W-1:0] store_head;
+  logic offer_load;
+
+  assign filling = (fill_count_q != FILL_W'(TRACKERS));
+  assign queue_push = move_entries_free_i || filling;
+  assign queue_push_entry = move_entries_free_i ? move_entries_free_entry_i :
+      ENTRY_W'(fill_count_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_count_q <= '0;
+    else if (filling && !move_entries_free_i) fill_count_q <= fill_count_q + 1'b1;
   end
+
+  // free entry queue behind the offer register
+  assign offer_load = arbiter_entries_alloc_i || !offer_valid_q;
+  assign store_pop  = offer_load && !store_empty;
+  assign store_push = queue_push && !(offer_load && store_empty);
+
+  edg_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(TRACKERS)
+  ) u_free_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (store_push),
+      .push_data_i(queue_push_entry),
+      .pop_i      (store_pop),
+      .head_o     (store_head),
+      .empty_o    (store_empty),
+      // verilator lint_off PINCONNECTEMPTY
+      // every entry is in the queue or the offer register at most once
+      .full_o     (),
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_entry_q <= '0;
       offer_valid_q <= 1'b0;
-    end else if (arbiter_entries_alloc_i || !offer_valid_q) begin
-      offer_entry_q <= candidate_entry;
-      offer_valid_q <= candidate_valid;
+    end else if (offer_load) begin
+      offer_entry_q <= store_empty ? queue_push_entry : store_head;
+      offer_valid_q <= !store_empty || queue_push;
     end
   end
 
@@ -255,8 +285,7 @@ module edg_tracker_entries
         ((used_taken[h] < regs_entries_cap_i[h]) && shared_ok_taken);
   end
 
-  assign offer_next_valid = arbiter_entries_alloc_i ? candidate_valid :
-      (offer_valid_q || candidate_valid);
+  assign offer_next_valid = !offer_load || !store_empty || queue_push;
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin

@@ -43,7 +43,9 @@ module edg_tracker_issue
 
   // The skid holds every command accepted and not yet taken by AR or AW, and
   // every write whose beat has not gone, so back-pressure never drops one.
-  localparam int unsigned QUEUE_DEPTH = 8;
+  // Seven stored beats keep the beat array under the 4096-bit limit for flop
+  // arrays. A stream of one command per cycle holds at most three places.
+  localparam int unsigned QUEUE_DEPTH = 7;
   localparam int unsigned CAPACITY = QUEUE_DEPTH + 1;
   localparam int unsigned PENDING_W = $clog2(CAPACITY + 1);
   localparam int unsigned AHEAD_W = PENDING_W + 1;

@@ -39,11 +39,15 @@ module edg_tracker_ready
   localparam int unsigned SIDE_B = 1;
   localparam int unsigned STAGING_CREDIT_W = $clog2(STAGING_DEPTH + 1);
 
-  // lists linked through the entries
+  // Lists linked through the entries. The second entry of each list is held
+  // in its own register, so a pop loads the head without reading the links
+  // behind the host pick.
   logic [ENTRY_W-1:0] next_q[TRACKERS];
   logic [NUM_HOSTS-1:0][ENTRY_W-1:0] head_q;
+  logic [NUM_HOSTS-1:0][ENTRY_W-1:0] second_q;
   logic [NUM_HOSTS-1:0][ENTRY_W-1:0] tail_q;
   logic [NUM_HOSTS-1:0] listed_q;
+  logic [NUM_HOSTS-1:0] deep_q;
 
   // host pick
   logic [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] credit_q;
@@ -53,7 +57,6 @@ module edg_tracker_ready
   logic pick_valid;
   logic [ENTRY_W-1:0] pick_entry;
   logic [HOST_ID_W-1:0] pick_host;
-  logic [ENTRY_W-1:0] pick_next;
 
   // A credit pulse is usable in the cycle it arrives, which shortens the
   // staging loop by one cycle.
@@ -80,8 +83,6 @@ module edg_tracker_ready
       end
     end
   end
-
-  assign pick_next = next_q[pick_entry];
 
   // credits
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_credit
@@ -116,31 +117,66 @@ module edg_tracker_ready
     logic [ENTRY_W-1:0] first_entry;
     logic [ENTRY_W-1:0] last_entry;
     logic appended;
+    logic appended_both;
+    logic [ENTRY_W-1:0] third_entry;
+    logic third_valid;
+    logic [ENTRY_W-1:0] kept_first;
+    logic kept_first_valid;
+    logic [ENTRY_W-1:0] kept_second;
+    logic kept_second_valid;
 
     assign host_push_r[h] = complete_ready_push_i[SIDE_R] &&
         (complete_ready_host_i[SIDE_R] == HOST_ID_W'(HOST));
     assign host_push_b[h] = complete_ready_push_i[SIDE_B] &&
         (complete_ready_host_i[SIDE_B] == HOST_ID_W'(HOST));
     assign host_pop[h] = pick_grant[h];
-    assign host_keeps[h] = listed_q[h] && !(host_pop[h] && (head_q[h] == tail_q[h]));
     assign appended = host_push_r[h] || host_push_b[h];
+    assign appended_both = host_push_r[h] && host_push_b[h];
     assign first_entry = host_push_r[h] ? complete_ready_entry_i[SIDE_R] :
         complete_ready_entry_i[SIDE_B];
     assign last_entry = host_push_b[h] ? complete_ready_entry_i[SIDE_B] :
         complete_ready_entry_i[SIDE_R];
 
+    // The third entry is read from the second register alone, so this read
+    // runs beside the host pick. A link written this cycle behind the tail is
+    // never needed here, because the third entry then does not exist.
+    assign third_entry = next_q[second_q[h]];
+    assign third_valid = deep_q[h] && (second_q[h] != tail_q[h]);
+
+    // first two entries that stay after the pop
+    always_comb begin
+      if (host_pop[h]) begin
+        kept_first = second_q[h];
+        kept_first_valid = deep_q[h];
+        kept_second = third_entry;
+        kept_second_valid = third_valid;
+      end else begin
+        kept_first = head_q[h];
+        kept_first_valid = listed_q[h];
+        kept_second = second_q[h];
+        kept_second_valid = deep_q[h];
+      end
+    end
+
+    assign host_keeps[h] = kept_first_valid;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         listed_q[h] <= 1'b0;
+        deep_q[h]   <= 1'b0;
       end else if (appended || host_pop[h]) begin
-        listed_q[h] <= appended || host_keeps[h];
+        listed_q[h] <= appended || kept_first_valid;
+        deep_q[h]   <= kept_second_valid || (kept_first_valid && appended) || appended_both;
       end
     end
 
     always_ff @(posedge clk) begin
       if (appended) tail_q[h] <= last_entry;
-      if (appended && !host_keeps[h]) head_q[h] <= first_entry;
-      else if (host_pop[h] && host_keeps[h]) head_q[h] <= pick_next;
+      if (appended || host_pop[h]) begin
+        head_q[h] <= kept_first_valid ? kept_first : first_entry;
+        if (kept_first_valid) second_q[h] <= kept_second_valid ? kept_second : first_entry;
+        else second_q[h] <= last_entry;
+      end
     end
   end
 

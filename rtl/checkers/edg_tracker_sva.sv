@@ -51,7 +51,15 @@ module edg_tracker_sva
     input logic [TRACKER_ID_W-1:0] mem_pool_rid_i,
 
     // staging
-    input logic [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] staging_credit
+    input logic [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] staging_credit,
+
+    // ready lists
+    input logic [ENTRY_W-1:0] ready_next[TRACKERS],
+    input logic [NUM_HOSTS-1:0][ENTRY_W-1:0] ready_head,
+    input logic [NUM_HOSTS-1:0][ENTRY_W-1:0] ready_second,
+    input logic [NUM_HOSTS-1:0][ENTRY_W-1:0] ready_tail,
+    input logic [NUM_HOSTS-1:0] ready_listed,
+    input logic [NUM_HOSTS-1:0] ready_deep
 );
 
   default clocking cb @(posedge clk);
@@ -208,6 +216,15 @@ module edg_tracker_sva
     assert property (staging_credit[h] <= STAGING_CREDIT_W'(STAGING_DEPTH));
   end
 
+  // the second register always matches the link behind the head
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_ready
+    a_ready_second :
+    assert property (ready_deep[h] |-> ready_listed[h] && ready_head[h] != ready_tail[h] &&
+        ready_next[ready_head[h]] == ready_second[h]);
+    a_ready_single :
+    assert property (ready_listed[h] && !ready_deep[h] |-> ready_head[h] == ready_tail[h]);
+  end
+
   // issue and ids
   a_issue_allocated :
   assert property (issue_take |-> hazard_tracker_issue_entry < TRACKER_ID_W'(TRACKERS) &&
@@ -278,5 +295,11 @@ bind edg_tracker edg_tracker_sva #(
     .mem_pool_rvalid_i(mem_pool_rvalid_i),
     .pool_mem_rready_o(pool_mem_rready_o),
     .mem_pool_rid_i(mem_pool_rid_i),
-    .staging_credit(u_ready.credit_q)
+    .staging_credit(u_ready.credit_q),
+    .ready_next(u_ready.next_q),
+    .ready_head(u_ready.head_q),
+    .ready_second(u_ready.second_q),
+    .ready_tail(u_ready.tail_q),
+    .ready_listed(u_ready.listed_q),
+    .ready_deep(u_ready.deep_q)
 );

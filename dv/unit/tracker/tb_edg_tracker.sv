@@ -8,6 +8,8 @@ module tb_edg_tracker
 
   localparam int unsigned ENTRY_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam int unsigned CYCLE_LIMIT = 200000;
+  // a run this long needs a pop of the same list and a staging credit in every cycle
+  localparam int unsigned ONE_HOST_RUN = (TRACKERS > 4 * STAGING_DEPTH) ? 4 * STAGING_DEPTH : TRACKERS - 1;
   localparam int unsigned LINE_SPACE = 1024;
 
   logic clk = 1'b0;
@@ -28,6 +30,7 @@ module tb_edg_tracker
   int unsigned requests_left;
   logic first_class_mix;
   logic reads_only;
+  logic single_host;
 
   // dut ports
   logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] reserve;
@@ -332,7 +335,7 @@ module tb_edg_tracker
         int unsigned host;
         int unsigned choice;
         opcode_e opcode;
-        host   = $urandom_range(NUM_HOSTS - 1);
+        host   = single_host ? 0 : $urandom_range(NUM_HOSTS - 1);
         choice = reads_only ? 0 : $urandom_range(2);
         if (choice == 0) opcode = OP_RD;
         else if (choice == 1) opcode = OP_WR;
@@ -664,6 +667,26 @@ module tb_edg_tracker
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // runs of moves from one host's list in consecutive cycles
+  int unsigned moves = 0;
+  int unsigned move_run = 0;
+  int unsigned longest_run = 0;
+  logic last_move_valid_q = 1'b0;
+  logic [HOST_ID_W-1:0] last_move_host_q;
+
+  always @(posedge clk) begin
+    int unsigned run;
+    run = 0;
+    if (response.valid) begin
+      run = (last_move_valid_q && response_host == last_move_host_q) ? move_run + 1 : 1;
+    end
+    moves += int'(response.valid);
+    move_run <= run;
+    if (run > longest_run) longest_run = run;
+    last_move_valid_q <= response.valid;
+    last_move_host_q  <= response_host;
+  end
+
   int unsigned commands = 0;
   logic stall_watch = 1'b0;
   int unsigned issue_stalls = 0;
@@ -772,6 +795,7 @@ module tb_edg_tracker
     latency_max = 0;
     first_class_mix = 1'b0;
     reads_only = 1'b1;
+    single_host = 1'b0;
     requests_left = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -793,7 +817,23 @@ module tb_edg_tracker
     // with memory always ready the issue path takes a command every cycle
     stall_watch = 1'b1;
     run_phase("full rate", 2000);
-    stall_watch   = 1'b0;
+    stall_watch = 1'b0;
+
+    // One host with slow memory builds long ready lists, which must drain
+    // with a move in every cycle.
+    single_host = 1'b1;
+    reads_only = 1'b1;
+    latency_max = 100;
+    moves = 0;
+    longest_run = 0;
+    run_phase("one host", 1000);
+    $display("one host: %0d moves, longest run of moves in consecutive cycles %0d", moves,
+             longest_run);
+    check(moves == 1000, "one host: every response moved once");
+    check(longest_run >= ONE_HOST_RUN, "one host: no long run of moves in consecutive cycles");
+    single_host = 1'b0;
+    reads_only = 1'b0;
+    latency_max = 20;
 
     // issue stalls from the hazard unit
     issue_percent = 60;
