@@ -33,6 +33,9 @@
 #define EDG_DATA_SLOTS       16u
 #define EDG_STAGING_DEPTH    4u
 
+/* read latency through the block with memory excluded, from the specification */
+#define EDG_READ_LATENCY_CYCLES 19u
+
 /* request opcodes */
 #define EDG_OP_RD            0u
 #define EDG_OP_WR            1u

@@ -144,6 +144,8 @@ typedef struct channel {
   int64_t hold_until;
   uint64_t read_beats, write_beats, mem_errors, poison_beats, commands_seen;
   int inflight[2], inflight_most[2];
+  int64_t ar_cycle[ID_COUNT];
+  int64_t last_read_memory_cycles;
 } channel_t;
 
 static int num_hosts = EDG_MAX_HOSTS;
@@ -239,7 +241,7 @@ static const header_value_t header_values[] = {
   H(EDG_EXT_CMD_ADD), H(EDG_EXT_CMD_RELEASE),
   H(EDG_EXT_STATUS_OK), H(EDG_EXT_STATUS_BUSY_MAP), H(EDG_EXT_STATUS_TRACE), H(EDG_EXT_STATUS_NOT_VALID),
   H(EDG_EXT_STATUS_NO_OWNER), H(EDG_EXT_STATUS_NOT_READY),
-  H(EDG_EXTENT_INDEX_SHIFT), H(EDG_EXTENT_OFFSET_MASK), H(EDG_MAP_CLEAR_CYCLES), H(EDG_RATE_ONE_LINE),
+  H(EDG_EXTENT_INDEX_SHIFT), H(EDG_EXTENT_OFFSET_MASK), H(EDG_MAP_CLEAR_CYCLES), H(EDG_RATE_ONE_LINE), H(EDG_READ_LATENCY_CYCLES),
   H(EDG_AXI_LEN_SINGLE), H(EDG_AXI_SIZE_LINE), H(EDG_AXI_BURST_INCR),
   H(EDG_AXI_RESP_OKAY), H(EDG_AXI_RESP_EXOKAY), H(EDG_AXI_RESP_SLVERR), H(EDG_AXI_RESP_DECERR),
   H(EDG_STATUS_RESET), H(EDG_IRQ_STATUS_RESET), H(EDG_IRQ_ENABLE_RESET), H(EDG_TRACE_BASE_RESET),
@@ -817,6 +819,7 @@ void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, i
 {
   line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AR");
   int live = 0, dead = 0;
+  channels[channel_index].ar_cycle[id] = cycle;
   for (int i = 0; i < line->pending_count; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
@@ -1013,6 +1016,7 @@ void edg_mem_r_pop(int channel_index, int64_t cycle)
   }
   channel->r_head = beat->next;
   if (!channel->r_head) channel->r_tail = NULL;
+  channel->last_read_memory_cycles = cycle - channel->ar_cycle[beat->id];
   channel->id_busy[beat->id] = 0;
   inflight_count(channel, beat->line, -1);
   beat->line->inflight--;
@@ -1022,6 +1026,12 @@ void edg_mem_r_pop(int channel_index, int64_t cycle)
   if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
   if (beat->user) channel->poison_beats++;
   free(beat);
+}
+
+/* cycles from the AR handshake to the R handshake of the latest read on a channel */
+int edg_mem_last_read_cycles(int channel_index)
+{
+  return (int)channels[channel_index].last_read_memory_cycles;
 }
 
 int edg_mem_b_peek(int channel_index, int *id, int *resp)

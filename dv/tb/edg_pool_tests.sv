@@ -18,8 +18,41 @@ package edg_pool_tests_pkg;
         "extent_commands":       extent_commands();
         "extent_refusal_order":  extent_refusal_order();
         "counters":              counters();
+        "read_latency":          read_latency();
         default:                 super.run(name);
       endcase
+    endtask
+
+    // one read at a time on an idle block: port to port, less the cycles from AR to R
+    task read_latency();
+      int stated;
+      int least;
+      int most;
+      env.quiet_settings();
+      edg_mem_config(100, 0, 0, 0);
+      env.bring_up();
+      stated = hdr("EDG_READ_LATENCY_CYCLES");
+      least  = 1 << 30;
+      most   = 0;
+      env.agent[0].start_measure();
+      for (int read = 0; read < 64; read++) begin
+        int block;
+        env.agent[0].push(0, env.agent[0].random_line());
+        env.wait_idle(0);
+        env.cycles(4);
+        block = env.agent[0].latencies[$] -
+            edg_mem_last_read_cycles(env.agent[0].latency_channels[$]);
+        if (block < least) least = block;
+        if (block > most) most = block;
+      end
+      $display("read_latency: %0d to %0d cycles through the block, memory excluded, stated %0d", least,
+               most, stated);
+      $display("FIGURE read_latency %0d %0d", most, stated);
+      if (env.agent[0].latencies.size() != 64)
+        tb_error($sformatf("read_latency: %0d reads measured, 64 sent", env.agent[0].latencies.size()));
+      if (most > stated)
+        tb_error($sformatf("read_latency: %0d cycles through the block, stated %0d", most, stated));
+      env.finish("read_latency");
     endtask
 
     function int rate_lines(real lines_per_cycle);

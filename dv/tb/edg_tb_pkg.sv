@@ -150,6 +150,7 @@ package edg_tb_pkg;
     input int most
   );
   import "DPI-C" function void edg_mem_inflight_restart(input int channel);
+  import "DPI-C" function int edg_mem_last_read_cycles(input int channel);
   import "DPI-C" function int edg_mem_ready(
     input int channel,
     input longint cycle
