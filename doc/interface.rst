@@ -25,8 +25,8 @@ The following sizes are the same in every build.
 =============================================  ==========================================
 Item                                           Value
 =============================================  ==========================================
-Header slots per host and channel              16 (read share 8, write share 8, one FIFO)
-Write-data slots per host and channel          8
+Header slots per host and channel              32 (read share 16, write share 16, one FIFO)
+Write-data slots per host and channel          16
 Response staging entries per channel and host  4
 Requests outstanding per host                  128
 Tags per host                                  256 (8-bit tag)
@@ -36,7 +36,7 @@ Time base                                      48 bits
 Commit sequence number                         24 bits
 =============================================  ==========================================
 
-The write-data slots equal the write share, so every write credit is backed by a slot in each channel. With eight slots, write-only traffic from one host to one channel reaches at most 8/9 of a line per cycle, even when each write is popped and its data read at once (889 writes in 1000 cycles in the ingress unit testbench, make test-unit UNIT=ingress). A staging credit takes four cycles to return, so each (channel, host) pair has four staging entries, which lets it move one response per cycle. Two entries would cap a pair at half a response per cycle.
+The write-data slots equal the write share, so every write credit is backed by a slot in each channel. The shares are 16 rather than 8 because a host that spreads random addresses over four channels keeps only a few requests queued per channel under the credit rule, and with shares of 8 its channel queues often ran empty, so it lost deficit round-robin turns and missed its weighted share by up to 4%. A staging credit takes four cycles to return, so each (channel, host) pair has four staging entries, which lets it move one response per cycle. Two entries would cap a pair at half a response per cycle.
 
 The formal build exists for proofs. The channel selection width is k = log2(NUM_CHANNELS), so k is 2 in the large build, 0 in the small build and 1 in the formal build.
 
@@ -197,15 +197,15 @@ A request spends one credit of its kind: RD a read credit, WR and WRM a write cr
 
 A read credit is returned in a cycle only while both hold:
 
-* held read + reads in ingress + max over c of queued reads on c < 8
+* held read + reads in ingress + max over c of queued reads on c < 16
 * held read < read allowance
 
 A write credit is returned in a cycle only while both hold:
 
-* held write + writes in ingress + max over c of slots in use on c < 8
+* held write + writes in ingress + max over c of slots in use on c < 16
 * held write < write allowance
 
-The allowances are the fields of the host CREDITS register (1 to 8 each, reset 8). The rule is evaluated in the cycle before the pulse. In that evaluation a credit counts as held from the cycle of its pulse through the cycle of the request that spends it, which counts as in ingress from the next cycle. A request in the same cycle as its credit pulse may already spend it. The rule reserves a header slot or a data slot in every channel queue for each credit held and each request in ingress, so a credited request always finds room in its own channel whatever its address. Reads and writes have separate shares of 8 headers each in the one header FIFO, and credits of each kind are returned only against their own share. Admission of one kind therefore never depends on traffic of the other, which replay relies on.
+The allowances are the fields of the host CREDITS register (1 to 16 each, reset 16). The rule is evaluated in the cycle before the pulse. In that evaluation a credit counts as held from the cycle of its pulse through the cycle of the request that spends it, which counts as in ingress from the next cycle. A request in the same cycle as its credit pulse may already spend it. The rule reserves a header slot or a data slot in every channel queue for each credit held and each request in ingress, so a credited request always finds room in its own channel whatever its address. Reads and writes have separate shares of 16 headers each in the one header FIFO, and credits of each kind are returned only against their own share. Admission of one kind therefore never depends on traffic of the other, which replay relies on.
 
 Response credits arrive as pulses on ``host_pool_rsp_credit_i``, and a credit pulsed in cycle t may be spent from cycle t+1. A response is sent only while the pool holds a response credit, and spends one. The pool holds at most 128. A pulse in a cycle that starts with 128 credits held is a response credit overflow, even if a response leaves in that cycle, and makes the host fatal.
 
@@ -326,7 +326,7 @@ An R or B completes its entry at memory. RRESP or BRESP SLVERR gives ERR 4 and D
 
 Issue order depends on the mode:
 
-* Live mode. A command whose line has no earlier uncompleted command issues in commit order. A command that waited on its line issues when woken, ahead of new commands, except that a ready new command takes its turn after four woken commands in a row. Commands to different lines may therefore pass each other.
+* Live mode. A command whose line has no earlier uncompleted command issues in commit order. A command that waited on its line is woken in the cycle after its predecessor completes and is offered for issue the cycle after that, ahead of new commands, except that a ready new command takes its turn after four woken commands in a row. Commands to different lines may therefore pass each other.
 * Capture and replay. Commands issue strictly in commit order. A queue head whose channel line is in flight on its channel (committed and not completed at memory) is not eligible for a grant, so a committed command never waits on its line in the issue queue, and a host repeating one line delays only its own requests. Capture and replay are not yet built, and until they are the block runs in live mode only.
 
 Quality of service
@@ -367,7 +367,7 @@ A turn whose holder is not a candidate when another requester is granted ends th
 
 While a second-class requester h with a non-zero weight is a candidate in every cycle, the channel makes at most the sum over the other weighted requesters r of (2 x W[r] - 1) second-class grants to others before it grants h. First-class grants come in addition, bounded by the min rates.
 
-The in-flight count of channel c holds its second-class grants from the pick until the cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and is set near the unloaded bandwidth-delay product of a channel.
+The in-flight count of channel c holds its second-class grants from the pick until the second cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and is set near the unloaded bandwidth-delay product of a channel.
 
 Trackers
 --------
@@ -505,8 +505,8 @@ Offset      Register     Bits     Field        Access            Reset          
 +0x10       MIN_DEPTH    [15:0]   depth        RW shadowed       16                          min bucket depth in lines, every channel
 +0x14       TRACKER      [8:0]    reserve      RW shadowed       TRACKERS / (2 x NUM_HOSTS)  tracker entries reserved per channel
 \                        [24:16]  cap          RW shadowed       TRACKERS                    tracker entries at most per channel
-+0x18       CREDITS      [3:0]    read         RW shadowed       8                           read allowance, 1 to 8
-\                        [11:8]   write        RW shadowed       8                           write allowance, 1 to 8
++0x18       CREDITS      [4:0]    read         RW shadowed       16                          read allowance, 1 to 16
+\                        [12:8]   write        RW shadowed       16                          write allowance, 1 to 16
 +0x1C       STATUS       [0]      fatal        RO                0                           the port is fatal
 \                        [1]      active       RO                0                           pool_host_active_o
 \                        [7:4]    cause        RO                0                           fatal cause, 0 when not fatal
@@ -520,7 +520,7 @@ Offset      Register     Bits     Field        Access            Reset          
 +0x3C       ERR_COUNT    [31:0]   count        RO                0                           ERR responses sent at the port, wraps
 ==========  ===========  =======  ===========  ================  ==========================  =======================================================
 
-The TRACKER reset value is 0x00C0000C in the large build, 0x00400010 in the small build and 0x00040001 in the formal build. A CREDITS allowance written as 0 is used as 1 and one above 8 as 8, and reads back as written. Any write to ERR_LOG clears it, whatever the data. REQ_COUNT counts requests that decode rejects, and RSP_COUNT and ERR_COUNT count their ERR responses. Responses dropped for a fatal host are not counted and not logged.
+The TRACKER reset value is 0x00C0000C in the large build, 0x00400010 in the small build and 0x00040001 in the formal build. A CREDITS allowance written as 0 is used as 1 and one above 16 as 16, and reads back as written. Any write to ERR_LOG clears it, whatever the data. REQ_COUNT counts requests that decode rejects, and RSP_COUNT and ERR_COUNT count their ERR responses. Responses dropped for a fatal host are not counted and not logged.
 
 Channel registers
 -----------------

@@ -67,7 +67,9 @@ issue ready. The cycle then proceeds as follows.
    CAM or completes in this cycle, the new entry is ready, otherwise it
    waits and the matched entry records it as successor and loses its
    youngest flag. The new entry is written as youngest.
-#. Each completion clears its CAM entry and makes its successor ready.
+#. Each completion clears its CAM entry and places its successor in a
+   woken register. A woken entry becomes ready and joins the woken queue in
+   the next cycle.
 #. H1 moves to H2 with its match, and the grant input becomes H1.
 
 An entry that is written or woken in a cycle can issue from the next cycle.
@@ -371,7 +373,9 @@ changed with it.
   cycle, never in the same cycle. A command is therefore presented strictly
   after the completion cycle of the command it waited for.
 * In live mode the woken queue and the new queue are each first in, first
-  out, and the woken queue has priority.
+  out, and the woken queue has priority. The design adds one rule that the
+  model leaves out: after four woken entries issue in a row, a ready new
+  entry goes next, so a stream of wakes cannot hold new entries back.
 * Replay starts from an idle pool with memory restored to the contents at
   the start of the capture, and the hosts start from zero credits.
 * In the shared-slot alternative both credit types are returned while the
