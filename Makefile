@@ -24,12 +24,14 @@ UNIT_BENCHES := \
   ram_macros:tb_edg_ram:dv/unit/ram/tb_macros.f
 
 include tools/tools.mk
+include tools/synth.mk
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model mutants clean
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model mutants coverage coverage-build synth clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint: lint-verilator lint-slang
 
@@ -91,8 +93,39 @@ test-top:
 model:
 	bash model/run_models.sh
 
+# synthesis and timing of both builds, outside CI
+synth:
+	$(SYNTH_RECIPE)
+
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# line and branch coverage: Verilator runs the same testbench and test list
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+VERILATOR_COVERAGE_FLAGS := --binary --assert --timing --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
+
+COVERAGE_BUILDS ?= $(BUILDS)
+
+coverage-build:
+	@mkdir -p $(COVERAGE_DIR)/runs
+	@for build in $(COVERAGE_BUILDS); do \
+	  params="$(LARGE_PARAMS)"; [ $$build = small ] && params="$(SMALL_PARAMS)"; \
+	  echo "coverage: building the $$build testbench"; \
+	  verilator $(VERILATOR_COVERAGE_FLAGS) --top-module tb_edg -f dv/tb/tb.f -f rtl/checkers.f \
+	    $(TB_C_SOURCES) -CFLAGS "-O1 -I$(CURDIR)/include" $$(for p in $$params; do echo -G$$p; done) \
+	    -Mdir $(COVERAGE_DIR)/$$build -o tb > $(COVERAGE_DIR)/$$build.build.log 2>&1 \
+	    || { tail -20 $(COVERAGE_DIR)/$$build.build.log; exit 1; }; \
+	done
+
+coverage: coverage-build
+	python3 dv/run_tests.py --list dv/tests/list.txt --known dv/tests/known_failures.txt \
+	  --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --only '$(ONLY)' \
+	  --template='$(COVERAGE_DIR)/{build}/tb {plusargs} +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/runs/{name}.{build}.{seed}.dat' \
+	  --param-format='' --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)' \
+	  --select-builds '$(COVERAGE_BUILDS)'
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/runs/*.dat
+	python3 dv/coverage_report.py $(COVERAGE_DIR)/merged.dat --source rtl --out $(COVERAGE_DIR)/report.txt
