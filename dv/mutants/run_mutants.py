@@ -58,7 +58,14 @@ def run_one(row, args):
     copy = pathlib.Path(args.work) / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    # the project's own files only, so scratch files of runs in progress are left behind
+    listed = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                            capture_output=True, text=True, check=True).stdout.splitlines()
+    for name in listed:
+        source = pathlib.Path(name)
+        if source.is_file():
+            (copy / source).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, copy / source)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
