@@ -81,7 +81,7 @@ The architecture plan was checked against concrete failing cases before design w
      - During capture one host repeating a line stalls its channel for every host, because the issue queue is strictly ordered and the repeated request waits at its head.
      - isolation breach (stall)
      - During capture and replay a queue head whose channel line is in flight on its channel is not eligible, so a committed request never waits in the issue queue. The rule is in the specification and is not built, because capture is not built.
-     - * None, capture is not built
+     - * None, capture is not built, and the case is in the test plan
    * - DR13
      - With one minimum bucket per host, a host whose reservation is concentrated on one channel spends its tokens on grants to other channels, so the reserved channel is not protected.
      - target missed
@@ -106,3 +106,4 @@ The architecture plan was checked against concrete failing cases before design w
      - hang
      - The header slots are split into a read share and a write share, and credits of each kind are returned only against their own share.
      - * credit_shares
+       * protocol models (make model), counterexample MS-1 with the shares removed
