@@ -45,11 +45,12 @@ package edg_pool_tests_pkg;
         if (block < least) least = block;
         if (block > most) most = block;
       end
-      $display("read_latency: %0d to %0d cycles through the block, memory excluded, stated %0d", least,
-               most, stated);
+      $display("read_latency: %0d to %0d cycles through the block, memory excluded, stated %0d",
+               least, most, stated);
       $display("FIGURE read_latency %0d %0d", most, stated);
       if (env.agent[0].latencies.size() != 64)
-        tb_error($sformatf("read_latency: %0d reads measured, 64 sent", env.agent[0].latencies.size()));
+        tb_error($sformatf(
+                 "read_latency: %0d reads measured, 64 sent", env.agent[0].latencies.size()));
       if (most > stated)
         tb_error($sformatf("read_latency: %0d cycles through the block, stated %0d", most, stated));
       env.finish("read_latency");
@@ -344,17 +345,7 @@ package edg_pool_tests_pkg;
       env.end_reset();
       env.cycles(4);
       env.check_reset_values();
-      for (int h = 0; h < env.hosts; h++) begin
-        int fatal, cause, active, outstanding;
-        host_status(h, fatal, cause, active, outstanding);
-        if (fatal != 0 || outstanding != 0)
-          tb_error($sformatf(
-                   "host %0d: messages on old credits after reset gave fatal %0d outstanding %0d",
-                   h,
-                   fatal,
-                   outstanding
-                   ));
-      end
+      check_hosts_unharmed("messages on old credits after reset");
       env.write(hdr("EDG_REG_IRQ_ENABLE"), hdr("EDG_IRQ_ALL"));
       env.wait_init();
       env.standard_map();

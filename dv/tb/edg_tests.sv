@@ -522,6 +522,17 @@ package edg_tests_pkg;
       env.finish("hazard_timing_top");
     endtask
 
+    // after a reset no host may be fatal or hold an outstanding request
+    task check_hosts_unharmed(string what);
+      for (int h = 0; h < env.hosts; h++) begin
+        int fatal, cause, active, outstanding;
+        host_status(h, fatal, cause, active, outstanding);
+        if (fatal != 0 || outstanding != 0)
+          tb_error($sformatf(
+                   "host %0d: %s gave fatal %0d outstanding %0d", h, what, fatal, outstanding));
+      end
+    endtask
+
     task host_status(int host, output int fatal, output int cause, output int active,
                      output int outstanding);
       int value;
@@ -763,17 +774,7 @@ package edg_tests_pkg;
           tb_error($sformatf("ID reads 0x%08x right after reset", value));
         env.end_reset();
         env.check_reset_values();
-        for (int h = 0; h < env.hosts; h++) begin
-          int fatal, cause, active, outstanding;
-          host_status(h, fatal, cause, active, outstanding);
-          if (fatal != 0 || outstanding != 0)
-            tb_error($sformatf(
-                     "host %0d: a message while inactive gave fatal %0d outstanding %0d",
-                     h,
-                     fatal,
-                     outstanding
-                     ));
-        end
+        check_hosts_unharmed("a message while inactive");
         env.write(hdr("EDG_REG_IRQ_ENABLE"), hdr("EDG_IRQ_ALL"));
 
         env.wait_init();
@@ -817,8 +818,8 @@ package edg_tests_pkg;
         int read_written;
         int write_written;
         read_allowance = step == 0 ? 3 : step == 1 ? 1 : step == 2 ? 8 : step == 3 ? 5 : 1;
-        write_allowance = step == 0 ? 5 : step == 1 ? 8 : step == 2 ? 2 : step == 3 ? 1 :
-            hdr("EDG_HOST_CREDITS_MAX");
+        write_allowance = step == 0 ? 5 :
+            step == 1 ? 8 : step == 2 ? 2 : step == 3 ? 1 : hdr("EDG_HOST_CREDITS_MAX");
 
         // the last step writes 0 and four above the largest allowance, which are used as 1 and the largest
         read_written = step == 4 ? 0 : read_allowance;
