@@ -19,8 +19,41 @@ package edg_pool_tests_pkg;
         "extent_refusal_order":  extent_refusal_order();
         "counters":              counters();
         "read_latency":          read_latency();
+        "single_host_rate":      single_host_rate();
         default:                 super.run(name);
       endcase
+    endtask
+
+    // one host alone against its ceiling: the port rate, and 128 over its mean round trip
+    task single_host_rate();
+      longint window;
+      real    served;
+      real    round_trip;
+      real    ceiling;
+      real    reached;
+      env.quiet_settings();
+      edg_mem_config(100, 20, 0, 0);
+      env.bring_up();
+      saturate(0);
+      env.cycles(3000);
+      env.agent[0].start_measure();
+      window = 20000;
+      env.cycles(int'(window));
+      env.agent[0].measure = 1'b0;
+      served = real'(env.agent[0].served_lines) / real'(window);
+      round_trip = env.agent[0].served_lines > 0 ?
+          real'(env.agent[0].round_trip_sum) / real'(env.agent[0].served_lines) : 0.0;
+      ceiling = 1.0;
+      if (round_trip > 0.0 && 128.0 / round_trip < ceiling) ceiling = 128.0 / round_trip;
+      reached = 100.0 * served / ceiling;
+      $display(
+          "single_host_rate: %0.3f lines per cycle, mean round trip %0.1f cycles, ceiling %0.3f",
+          served, round_trip, ceiling);
+      $display("FIGURE single_host_rate %0.1f 97", reached);
+      if (reached < 97.0)
+        tb_error($sformatf(
+                 "single_host_rate: one host alone reached %0.1f%% of its ceiling", reached));
+      env.finish("single_host_rate");
     endtask
 
     // one read at a time on an idle block: port to port, less the cycles from AR to R
