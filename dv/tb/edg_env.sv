@@ -93,17 +93,14 @@ package edg_env_pkg;
       apb.write(hdr("EDG_REG_COMMIT"), hdr("EDG_COMMIT_APPLY_MASK"));
     endtask
 
-    // reset asserted and released between clock edges
-    task reset(int length);
+    // reset asserted between clock edges; the testbench forgets what the block held
+    task assert_reset();
       reset_in_progress = 1'b1;
       @(negedge ctrl.clk);
       ctrl.rst_n = 1'b0;
       edg_model_reset(cycle_now);
       apb.idle();
-      repeat (length) @(posedge ctrl.clk);
-      @(negedge ctrl.clk);
-      ctrl.rst_n = 1'b1;
-      init_done  = 1'b0;
+      init_done = 1'b0;
       foreach (extent_pool[h, e]) extent_pool[h][e] = -1;
       for (int h = 0; h < hosts; h++) begin
         agent[h].extent_index.delete();
@@ -113,6 +110,17 @@ package edg_env_pkg;
         agent[h].first_error_valid = 1'b0;
         agent[h].set_allowance(reset_read_allowance(), reset_write_allowance(), 0);
       end
+    endtask
+
+    task release_reset();
+      @(negedge ctrl.clk);
+      ctrl.rst_n = 1'b1;
+    endtask
+
+    task reset(int length);
+      assert_reset();
+      repeat (length) @(posedge ctrl.clk);
+      release_reset();
     endtask
 
     task end_reset();

@@ -354,25 +354,13 @@ package edg_pool_tests_pkg;
       // rst_n under traffic, requests and response credits on old credits right after it
       for (int h = 0; h < env.hosts; h++) env.random_traffic(h, 1'b1, 600);
       env.cycles(1500 + random_below(500));
-      reset_in_progress = 1'b1;
-      @(negedge env.ctrl.clk);
-      env.ctrl.rst_n = 1'b0;
-      edg_model_reset(cycle_now);
-      env.apb.idle();
+      env.assert_reset();
       for (int h = 0; h < env.hosts; h++) begin
-        env.agent[h].random_on = 1'b0;
-        env.agent[h].queue.delete();
-        env.agent[h].first_error_valid = 1'b0;
-        env.agent[h].extent_index.delete();
-        env.agent[h].extent_pool.delete();
         env.agent[h].rsp_credit_permille = 1000;
         env.agent[h].rsp_credit_target   = 128;
       end
-      foreach (env.extent_pool[h, e]) env.extent_pool[h][e] = -1;
-      env.init_done = 1'b0;
       env.cycles(3 + random_below(5));
-      @(negedge env.ctrl.clk);
-      env.ctrl.rst_n = 1'b1;
+      env.release_reset();
       env.cycles(2);
       for (int h = 0; h < env.hosts; h++) env.agent[h].stale_cycles = 4;
       env.end_reset();

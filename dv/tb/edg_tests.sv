@@ -748,23 +748,9 @@ package edg_tests_pkg;
       for (int round = 0; round < 2; round++) begin
         for (int h = 0; h < env.hosts; h++) env.random_traffic(h, 1'b1, 600);
         env.cycles(1500 + random_below(500));
-        reset_in_progress = 1'b1;
-        @(negedge env.ctrl.clk);
-        env.ctrl.rst_n = 1'b0;
-        edg_model_reset(cycle_now);
-        env.apb.idle();
-        for (int h = 0; h < env.hosts; h++) begin
-          env.agent[h].random_on = 1'b0;
-          env.agent[h].queue.delete();
-          env.agent[h].first_error_valid = 1'b0;
-          env.agent[h].extent_index.delete();
-          env.agent[h].extent_pool.delete();
-        end
-        foreach (env.extent_pool[h, e]) env.extent_pool[h][e] = -1;
-        env.init_done = 1'b0;
+        env.assert_reset();
         env.cycles(3 + random_below(5));
-        @(negedge env.ctrl.clk);
-        env.ctrl.rst_n = 1'b1;
+        env.release_reset();
 
         // the synchronizer takes two edges, so these accesses land in the first cycle out of reset
         env.cycles(2);
