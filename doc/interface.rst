@@ -327,7 +327,7 @@ An R or B completes its entry at memory. RRESP or BRESP SLVERR gives ERR 4 and D
 Issue order depends on the mode:
 
 * Live mode. A command whose line has no earlier uncompleted command issues in commit order. A command that waited on its line is woken in the cycle after its predecessor completes and is offered for issue the cycle after that, ahead of new commands, except that a ready new command takes its turn after four woken commands in a row. Commands to different lines may therefore pass each other.
-* Capture and replay. Commands issue strictly in commit order. A queue head whose channel line is in flight on its channel (committed and not completed at memory) is not eligible for a grant, so a committed command never waits on its line in the issue queue, and a host repeating one line delays only its own requests. Capture and replay are not yet built, and until they are the block runs in live mode only.
+* Capture and replay. Commands issue strictly in commit order, and a queue head whose channel line is in flight on its channel is not eligible, so a committed command never waits on its line in the issue queue and a host repeating one line delays only its own requests. See Trace capture and replay for when these rules hold.
 
 Quality of service
 ==================
@@ -356,7 +356,7 @@ Each channel grants at most one request per cycle. The pick in cycle t uses flag
 
 A candidate that was min-ok on c is first class there, and the others are second class. First-class candidates are served round robin by index, starting one past the last first-class grant, ahead of every second-class candidate. First-class grants do not touch the deficit state below, so a host receives its minimum rate and a weighted share of what remains. Queue heads are prefetched, so one host can be granted in consecutive cycles.
 
-Second-class candidates are served by deficit round robin. The requesters are the hosts by index, followed by the log requester once it is built. Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. In a cycle without a first-class grant the channel proceeds as follows:
+Second-class candidates are served by deficit round robin. The requesters are the hosts by index, followed by the log requester (requester NUM_HOSTS). Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, or LOG_WEIGHT for the log requester, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. In a cycle without a first-class grant the channel proceeds as follows:
 
 #. If some second-class candidate has a non-zero weight, the grant goes to the first such candidate g at or after P in cyclic index order.
 #. If a turn is running, g is P and D[g] is not zero, the turn goes on and D[g] falls by one. Otherwise g starts a turn and D[g] becomes min(D[g] + W[g], 2 x W[g] - 1) - 1.
@@ -372,11 +372,11 @@ The in-flight count of channel c holds its second-class grants from the pick unt
 Trackers
 --------
 
-Each channel has TRACKERS entries. Every host has a reserve and a cap (TRACKER register, the same for every channel). With used[h] the entries of host h in use on the channel, shared = TRACKERS minus the sum of reserves (zero if negative), and borrowed = the sum over hosts of max(0, used[h] minus reserve[h]):
+Each channel has TRACKERS entries. Every host has a reserve and a cap (TRACKER register, the same for every channel). With used[h] the entries of host h in use on the channel, shared = TRACKERS minus the sum of the host reserves and LOG_RESERVE (zero if negative), and borrowed = the sum over hosts of max(0, used[h] minus reserve[h]):
 
 * the host may take an entry only when used[h] < reserve[h], or when used[h] < cap[h] and borrowed < shared.
 
-The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. The reset reserve is TRACKERS / (2 x NUM_HOSTS) and the reset cap is TRACKERS. Software keeps the sum of reserves within TRACKERS.
+The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed at its R or B handshake. The reset reserve is TRACKERS / (2 x NUM_HOSTS) and the reset cap is TRACKERS. Software keeps the sum of the host reserves and LOG_RESERVE within TRACKERS.
 
 Weighted share
 --------------
@@ -466,7 +466,10 @@ Offset  Register        Bits     Field        Access       Reset       Descripti
 \                       [1]      host_fatal   W1C          0           a host became fatal
 \                       [2]      init_done    W1C          0           the map clear finished
 \                       [3]      mem_error    W1C          0           SLVERR or DECERR on some channel
-0x014   IRQ_ENABLE      [3:0]    enable       RW           0           pool_irq_o is the OR over the bits of IRQ_STATUS and IRQ_ENABLE
+\                       [4]      trace_stop   W1C          0           a capture stopped and was flushed
+\                       [5]      diverged     W1C          0           replay diverged
+\                       [6]      replay_done  W1C          0           every channel finished its replay
+0x014   IRQ_ENABLE      [6:0]    enable       RW           0           pool_irq_o is the OR over the bits of IRQ_STATUS and IRQ_ENABLE
 0x018   INFLIGHT_LIMIT  [8:0]    limit        RW shadowed  112         second-class grants in flight per channel
 0x01C   RSP_TIMEOUT     [19:0]   cycles       RW shadowed  0x10000     response timeout, 0 disables
 0x020   TRACE_BASE      [11:0]   extent       RW shadowed  0           first pool extent of the trace region, 0 means none
@@ -525,29 +528,29 @@ The TRACKER reset value is 0x00C0000C in the large build, 0x00400010 in the smal
 Channel registers
 -----------------
 
-The block of channel c starts at 0x400 + 0x20 x c. Every counter is read-only, wraps and resets to 0.
+The block of channel c starts at 0x400 + 0x40 x c. The counters below are read-only, wrap and reset to 0. The trace counters and REPLAY_LENGTH of the block are listed under Trace capture and replay.
 
-======  ==========  =======================================
+======  ==========  ============================================
 Offset  Register    Description
-======  ==========  =======================================
-+0x00   GRANTS      host requests granted
+======  ==========  ============================================
++0x00   GRANTS      host requests granted, log commands excluded
 +0x04   READS       R beats
 +0x08   WRITES      W beats
 +0x0C   MEM_ERRORS  R or B handshakes with SLVERR or DECERR
 +0x10   POISON      R beats with RUSER 1
-======  ==========  =======================================
+======  ==========  ============================================
 
-Counters clear only in reset, and reading one has no side effect.
+These counters clear only in reset, and reading one has no side effect.
 
 Trace capture and replay
 ========================
 
-Trace capture and replay are specified here as planned and are not yet built. Their registers read as unmapped until they are.
+Each channel can log its commits into a ring of records, which spills to a reserved region of the pool through the channel's own arbiter. A captured log can later be replayed: the channels then admit host requests only in the logged order, so a multi-host interleaving is reproduced exactly on every channel.
 
 Records
 -------
 
-A channel logs every commit while capture runs. A record is 128 bits.
+A record is 128 bits.
 
 ========  =================  ======================  ======================================  =====================  ====================
 Bits      Field              Commit record (type 1)  Gap record (type 2)                     Start record (type 3)  Stop record (type 4)
@@ -559,53 +562,119 @@ Bits      Field              Commit record (type 1)  Gap record (type 2)        
 [19:12]   tag                tag                     0                                       0                      0
 [55:20]   line               pool line               lost records, bits [35:0] of the count  0                      0
 [79:56]   sequence           commit sequence number  first lost sequence number              next sequence number   next sequence number
-[127:80]  time               arrival timestamp       time of writing                         time of the start      time of the stop
+[127:80]  time               arrival timestamp       time of writing                         cut time               time of the stop
 ========  =================  ======================  ======================================  =====================  ====================
 
-A record of type 0 is padding. Four records make one 512-bit ring line, record i of a line in bits [128i+127:128i], oldest at i = 0. The trigger causes are 1 host, 2 address range, 3 time window, 4 command, and the stop causes 1 window end, 2 record limit, 3 command, 4 region full.
+A record of type 0 is padding, with every other field 0. Four records make one 512-bit ring line, record i of a line in bits [128i+127:128i], oldest at i = 0. The trigger causes are 1 host, 2 address range, 3 time window and 4 immediate (no trigger enabled). The stop causes are 1 window end, 2 record limit, 3 command and 4 region full.
+
+The sequence number of a start or stop record is the channel's sequence counter when the record is written, that is the number that the channel's next host commit will take. Commits of requests that arrived before the cut can still take numbers after the start record (see Start), so the first commit record need not carry the start record's number.
+
+Arming and triggers
+-------------------
+
+Software arms capture by writing 1 to TRACE_CTRL.arm. The arm is refused, and sets TRACE_STATUS.refused without any other effect, while TRACE_BASE or LOG_RESERVE is 0, while a capture is armed, running or flushing, or while replay is active. An arm that is taken clears TRACE_STATUS and the TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED counters of every channel and sets TRACE_STATUS.armed. The mode, trigger, window, record limit and TRACE_URGENT fields are taken at the arm and held until the capture has stopped, so writes to them during a capture take effect at the next arm. The arm cycle is the cycle after the access phase of the arm write. TRACE_BASE and LOG_RESERVE must not be changed by a COMMIT while a capture is armed, running or flushing, or while replay is active.
+
+Capture then starts at the first enabled trigger:
+
+=============  ==================================================================================================================================================
+Trigger        Condition
+=============  ==================================================================================================================================================
+host (1)       a request of a host in TRACE_HOST_MASK passes the decode checks, and its arrival time is at or after the arm cycle
+range (2)      a request whose pool line lies in [TRACE_RANGE_BASE, TRACE_RANGE_LIMIT] passes the decode checks, and its arrival time is at or after the arm cycle
+window (3)     the time base is inside the window [TRACE_WINDOW_START, TRACE_WINDOW_END) in a cycle at or after the arm cycle
+immediate (4)  no trigger is enabled, and capture starts in the arm cycle
+=============  ==================================================================================================================================================
+
+Host and range triggers are evaluated at decode, so a triggering request always passes the decode checks and is always logged. The window test is modular: time t is inside when (t - start) mod 2^48 < (end - start) mod 2^48, so a wrap of the time base inside a window is harmless, and a window whose start equals its end is empty.
+
+The start of a capture is a cut in arrival time. The cut is the arrival time of the triggering request for host and range triggers (the earliest arrival when several requests trigger in one cycle), the first time base value inside the window for the window trigger, and the time base in the arm cycle for an immediate start. When several triggers fire in one cycle, the cause recorded is the one whose cut is earliest, host before range before window on a tie. The start record carries the cut time.
+
+While capture is armed with the host or range trigger enabled, a queue head is not eligible for a grant until its age (time base minus arrival time) is at least 8 cycles. This costs at most three cycles of latency while armed and ensures that no request that arrived at or after the cut has committed before the trigger is known.
+
+Start
+-----
+
+The start reaches every channel in the same cycle, a fixed number of cycles after the trigger, and each channel writes its start record at once. TRACE_STATUS moves from armed to capturing. On each channel the start is followed by a drain:
+
+#. No host request is granted until every command committed before the start has completed at memory (its R or B handshake).
+#. A request that arrived before the cut (pre-cut) can then be granted. A request that arrived at or after the cut (post-cut) is not eligible until no pre-cut request for the channel remains in any host's queue or ingress pipeline.
+#. While a pre-cut request remains for the channel, a host is not granted in two consecutive cycles.
+
+The channel logs every host commit made after its drain, in commit order, until the stop. Each host's logged requests on a channel are therefore exactly its post-cut requests to that channel, from the first one on, and memory at the cut holds the result of every pre-cut request. A capture can be replayed when the hosts reissue their streams from the cut on memory that holds that state.
+
+The capture rule holds from the start to the stop, and during replay:
+
+* A queue head whose channel line is in flight on its channel (committed and not completed at memory, including a commit of the same cycle or of the previous cycle) is not eligible for a grant.
+* Every command committed under the rule issues on AXI strictly in commit order, and a command committed after the rule ends never issues ahead of one committed under it.
+
+The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. A head that waits on a line is granted once no command to the line is in flight, in its turn among the other candidates, so it is never starved. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal its logged commit records, in order, for as long as capture runs.
 
 Ring and spill
 --------------
 
-Each channel packs its records into a ring of LOG_RECORDS / 4 lines. The ring spills whole lines to the channel's part of the trace region through the log requester, a ninth requester of the channel arbiter with its own weight (LOG_WEIGHT) and tracker reserve (LOG_RESERVE). Spill writes of channel c go to consecutive channel lines of channel c starting at TRACE_BASE << (24 - k), so every channel has the same region size, (4096 - TRACE_BASE) x 2^(24 - k) lines. The log requester becomes first class while its ring holds at least TRACE_URGENT lines, and while second class it counts toward INFLIGHT_LIMIT like a host. Spill writes and log reads are not part of the compared command sequence and are not counted in GRANTS.
+Each channel packs its records into a ring of LOG_RECORDS / 4 lines. A line is written into the ring when its four records are complete, or padded with type 0 records at the stop. The ring spills whole lines, oldest first, to the channel's part of the trace region through the log requester, a ninth requester of the channel arbiter with its own weight (LOG_WEIGHT) and tracker reserve (LOG_RESERVE). The n-th line of a capture (n = 0, 1, ...) is written to channel line (TRACE_BASE << (24 - k)) + n of its channel, so every channel has the same region size, (4096 - TRACE_BASE) x 2^(24 - k) lines, and every capture starts again at the first line of the region. Spill writes are WR commands with every strobe set and WUSER 0. Spill writes and log reads are not part of the compared command sequence and are not counted in GRANTS, and a command to the trace region never waits on a host command.
 
-In lossless mode the arbiter grants no host request on a channel whose ring holds at least its size minus four lines, which leaves room for the records still in the pipeline. In best-effort mode a record that finds the ring full is dropped and counted, and when room returns a gap record with the count and the first lost sequence number is written before the next commit record.
+The log requester takes a tracker entry only within its reserve: it has fewer than LOG_RESERVE entries in use on the channel. LOG_RESERVE counts in the sum of reserves that defines the shared pool (see Trackers). The log requester is first class while its ring holds at least TRACE_URGENT lines and whenever the lossless hold below is on. While second class it counts toward INFLIGHT_LIMIT like a host.
 
-Triggers and stop
------------------
+In lossless mode (TRACE_CTRL.best_effort 0) the arbiter grants no host request on a channel whose ring holds at least its size minus four lines while capture runs or flushes. This leaves room for the records still in the pipeline, so no record is lost. In best-effort mode a record that finds the ring and the line being packed both full is dropped and counted in TRACE_DROPPED. When room returns, a gap record with the number of records lost and the sequence number of the first lost commit is written before the next commit record. A start or stop record is never dropped.
 
-Software arms capture with TRACE_CTRL.arm, which is ignored while TRACE_BASE is 0. Capture then starts at the first enabled trigger: a request of a host in TRACE_HOST_MASK, a request whose pool line lies in [TRACE_RANGE_BASE, TRACE_RANGE_LIMIT], the time base entering the window [TRACE_WINDOW_START, TRACE_WINDOW_END), or at once when no trigger is enabled. Host and range triggers are evaluated at decode (I3), so the triggering request is always logged. Capture stops at the end of the window, when a channel reaches TRACE_RECORD_LIMIT commit records (0 means no limit), on TRACE_CTRL.stop or when a channel's region is full. Start and stop reach every channel in the same cycle, and each channel writes a start and a stop record. At stop each channel pads its last line with type 0 records and spills the whole ring, and TRACE_STATUS.stopped is set when every channel has finished.
+A channel requests the stop with cause 4 when it has written all but four lines of its region, so the stop record and the flush still fit.
 
-The window test is modular: time t is inside when (t - start) mod 2^48 < (end - start) mod 2^48, so a wrap of the time base inside a window is harmless.
+Stop and flush
+--------------
 
-The capture rule applies while capturing: commands issue strictly in commit order, and a queue head whose channel line is in flight on its channel is not eligible. Together these make the AXI command sequence of each channel equal to its logged commit sequence.
+Capture stops at the first of these:
+
+* the time base leaves the window (window trigger enabled), cause 1
+* a channel has logged TRACE_RECORD_LIMIT commit records (0 means no limit), cause 2
+* a write of 1 to TRACE_CTRL.stop, cause 3
+* a channel's region is full as above, cause 4
+
+The stop reaches every channel in the same cycle, a fixed number of cycles after its cause, and each channel writes its stop record after its last commit record. A channel that reaches the record limit logs no further commit record even before the stop reaches it, so it holds exactly TRACE_RECORD_LIMIT commit records. Each channel then pads its last line with type 0 records and spills its whole ring. TRACE_STATUS moves from capturing to flushing (capturing clear, stopped clear) and sets stopped, with the stop cause, once every spill write of every channel has received its B. IRQ TRACE_STOPPED is raised at the same time. A stop written while capture is armed and not started ends the arm: no record is written, and stopped is set at once with cause 3. A stop written at any other time has no effect.
 
 Replay
 ------
 
-Replay is started on an idle pool (no outstanding request on any host, no extent command busy, no capture running) with the configuration of the capture and REPLAY_LENGTH of every channel set to the number of commit records to replay. A start on a pool that is not idle is refused and sets REPLAY_STATUS.refused. Each channel's sequencer reads its log back from its region through the log requester and presents the next commit record to its arbiter. Only the named host is eligible there, and only when its queue head matches the record's opcode and pool line. The tag is not compared, because hosts allocate tags by completion timing, which replay changes on purpose. The capture rule applies. After a host grant no host is eligible in the next cycle, because the gate moves to the next record, so a channel in replay grants host requests at half rate at most.
+Replay is started by writing 1 to REPLAY_CTRL.start. The start is taken only on an idle pool: no host has an outstanding request, no extent command is busy, no capture is armed, running or flushing, no log command is in flight, and TRACE_BASE and LOG_RESERVE are not 0. A start that is not taken sets REPLAY_STATUS.refused and changes nothing else. A start that is taken clears REPLAY_STATUS and the divergence record, and sets REPLAY_STATUS.active. The pool must have the configuration of the capture (extents, TRACE_BASE and the per-host settings), and REPLAY_LENGTH of each channel must hold the number of commit records to replay there.
 
-A divergence is raised when the named host's head is present and does not match, when no grant of the record happens within REPLAY_TIMEOUT cycles (0 disables), or when the log holds a gap record. The first divergence is kept in REPLAY_DIV0 to REPLAY_DIV3, REPLAY_STATUS.diverged is set and IRQ REPLAY_DIVERGED is raised. Every channel then falls back to live mode in the same cycle. When every channel has replayed its REPLAY_LENGTH records, every channel returns to live mode, REPLAY_STATUS.done is set and IRQ REPLAY_DONE is raised.
+Each channel reads its log back from the first line of its region through the log requester (RD commands, with the same reserve and weight as spill writes), into its ring, and steps through the records in order. Padding and start records are skipped. A stop record ends the channel's replay. For each commit record only the named host is eligible on the channel, and only while its queue head has the record's opcode and pool line. The tag is not compared, because hosts allocate tags by completion timing, which replay changes on purpose. After a host grant no host is eligible in the next cycle, because the channel then moves to the next record, so a channel in replay grants host requests at half rate at most. The capture rule applies while a channel replays.
 
-=========  ===============  ==================================================
+A channel is done when it has replayed REPLAY_LENGTH commit records or reached a stop record (at once when REPLAY_LENGTH is 0), and it then returns to live mode on its own. A done channel that kept its gate closed could hold a host's queue on that channel full, withhold that host's credits and so keep another channel from ever receiving its next logged request. When every channel is done, REPLAY_STATUS.active clears, done is set and IRQ REPLAY_DONE is raised.
+
+A divergence is raised on a channel in replay when:
+
+=====  ====================================================================================================================
+Cause  Condition
+=====  ====================================================================================================================
+0      the named host's queue head is present and does not match the record's opcode and pool line
+1      the record has not been granted for REPLAY_TIMEOUT cycles (0 disables the timeout)
+2      the next record is a gap record, or of type 5 to 7
+3      the named host is fatal or its port is not active
+=====  ====================================================================================================================
+
+The first divergence is kept in REPLAY_DIV0 to REPLAY_DIV3 (the lowest channel when several diverge in one cycle), REPLAY_STATUS.diverged is set, active clears and IRQ REPLAY_DIVERGED is raised. Every channel falls back to live mode in the same cycle. Requests still queued are then served in live mode, every request is answered exactly once, and commands committed under the capture rule still issue before any later command. A write of 1 to REPLAY_CTRL.abort ends replay the same way without a divergence record, and without setting done or diverged.
+
+Note that REPLAY_TIMEOUT 0 can hang a replay: a named host that stops sending without going fatal then holds its channel, and through its credits the other channels, for ever. Cause 3 keeps a fatal or inactive host from doing so.
+
+=========  ===============  ==================================================================
 Bits       Field            Meaning
-=========  ===============  ==================================================
+=========  ===============  ==================================================================
 [2:0]      type             5
-[4:3]      cause            0 mismatch, 1 timeout, 2 gap record
+[4:3]      cause            as in the table above
 [6:5]      channel          channel of the divergence
-[9:7]      host             host named by the record
-[12:10]    expected opcode  opcode of the record
-[15:13]    observed opcode  opcode of the head, 0 when observed valid is clear
-[16]       observed valid   the named host had a head
+[9:7]      host             host named by the record, 0 for cause 2
+[12:10]    expected opcode  opcode of the record, 0 for cause 2
+[15:13]    observed opcode  opcode of the named host's head, 0 when observed valid is clear
+[16]       observed valid   the named host had a queue head on the channel
 [23:17]    reserved         0
-[47:24]    sequence         sequence number of the record
-[83:48]    expected line    pool line of the record
-[119:84]   observed line    pool line of the head
+[47:24]    sequence         sequence number of the record (the first lost number for a gap record)
+[83:48]    expected line    pool line of the record, 0 for cause 2
+[119:84]   observed line    pool line of the named host's head, 0 when observed valid is clear
 [127:120]  reserved         0
-=========  ===============  ==================================================
+=========  ===============  ==================================================================
 
-Trace and replay registers (not yet implemented)
-------------------------------------------------
+Trace and replay registers
+--------------------------
 
 ========  =====================  ======  ==============  ===========  ===============  ===================================================
 Offset    Register               Bits    Field           Access       Reset            Description
@@ -619,6 +688,7 @@ Offset    Register               Bits    Field           Access       Reset     
 0x084     TRACE_STATUS           [0]     armed           RO           0                waiting for a trigger
 \                                [1]     capturing       RO           0                capture running
 \                                [2]     stopped         RO           0                capture stopped and flushed
+\                                [3]     refused         RO           0                the last arm was refused
 \                                [6:4]   stop_cause      RO           0                as in the stop record
 \                                [8]     lost            RO           0                records were dropped
 0x088     TRACE_HOST_MASK        [7:0]   hosts           RW           0                hosts that trigger
@@ -633,7 +703,7 @@ Offset    Register               Bits    Field           Access       Reset     
 0x0B0     TRACE_RECORD_LIMIT     [31:0]  records         RW           0                commit records per channel, 0 means none
 0x0B4     TRACE_URGENT           [11:0]  lines           RW           LOG_RECORDS / 8  ring level that makes the log requester first class
 0x0B8     LOG_WEIGHT             [7:0]   weight          RW shadowed  1                DWRR quantum of the log requester
-0x0BC     LOG_RESERVE            [8:0]   reserve         RW shadowed  0                tracker entries reserved for the log requester
+0x0BC     LOG_RESERVE            [8:0]   reserve         RW shadowed  see below        tracker entries reserved for the log requester
 0x0C0     REPLAY_CTRL            [0]     start           WO           0                1 starts replay
 \                                [1]     abort           WO           0                1 returns every channel to live mode
 0x0C4     REPLAY_STATUS          [0]     active          RO           0                replay running
@@ -648,9 +718,10 @@ Offset    Register               Bits    Field           Access       Reset     
 ch +0x14  TRACE_RECORDS          [31:0]  records         RO           0                commit records logged by the channel
 ch +0x18  TRACE_DROPPED          [31:0]  records         RO           0                records dropped in best-effort mode
 ch +0x1C  REPLAY_LENGTH          [31:0]  records         RW           0                commit records to replay on the channel
+ch +0x20  TRACE_SPILLED          [31:0]  lines           RO           0                ring lines spilled by the channel
 ========  =====================  ======  ==============  ===========  ===============  ===================================================
 
-IRQ_STATUS and IRQ_ENABLE gain bit 4 (trace stopped), bit 5 (replay diverged) and bit 6 (replay done). TRACE_STATUS, REPLAY_STATUS and the divergence record are cleared by the next arm or start.
+The LOG_RESERVE reset value is the larger of 1 and TRACKERS x 11 / 64, rounded down: 33 in the large build, 11 in the small build and 1 in the formal build. It is enough for a fifth of a channel's bandwidth-delay product, so the spill keeps up with a saturated channel. The three channel counters are cleared by an arm that is taken, and count up to 2^32 - 1, where they stay. TRACE_STATUS.lost is set when some channel drops a record.
 
 Latency
 =======
