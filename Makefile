@@ -20,6 +20,9 @@ UNIT_BENCHES := \
   extent_table:tb_extent_table:rtl/edg.f,rtl/checkers.f,dv/unit/control/extent_table.f \
   qos:tb_qos:rtl/edg.f,rtl/checkers.f,dv/unit/control/qos.f \
   regs:tb_regs:rtl/edg.f,rtl/checkers.f,dv/unit/control/regs.f \
+  logger:tb_edg_trace_logger:rtl/edg.f,rtl/checkers.f,dv/unit/logger/tb.f \
+  replay:tb_edg_replay_sequencer:rtl/edg.f,rtl/checkers.f,dv/unit/replay/tb.f \
+  trace_control:tb_edg_trace_control:rtl/edg.f,rtl/checkers.f,dv/unit/trace_control/tb.f \
   ram:tb_edg_ram:rtl/edg.f,dv/unit/ram/tb.f \
   ram_macros:tb_edg_ram:dv/unit/ram/tb_macros.f
 

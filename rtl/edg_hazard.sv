@@ -5,7 +5,6 @@ module edg_hazard
 ) (
     input  logic            clk,
     input  logic            rst_n,
-    input  logic            strict_order_i,
     input  grant_t          arbiter_hazard_grant_i,
     input  complete_t [1:0] tracker_hazard_complete_i,
     output issue_t          hazard_tracker_issue_o,
@@ -32,7 +31,6 @@ module edg_hazard
   entry_vector_t                    entry_youngest_q;
   entry_vector_t                    entry_waiting_q;
   entry_vector_t                    successor_valid_q;
-  entry_vector_t                    successor_strict_q;
   logic          [ POOL_LINE_W-1:0] entry_line_q              [TRACKERS];
   index_t                           successor_entry_q         [TRACKERS];
   index_t                           next_entry_q              [TRACKERS];
@@ -43,6 +41,7 @@ module edg_hazard
   logic                             pipe_match_h1;
   entry_vector_t                    predecessor_h1;
   logic                             request_h2_valid_q;
+  logic                             request_h2_strict_q;
   logic          [TRACKER_ID_W-1:0] request_h2_entry_q;
   logic          [ POOL_LINE_W-1:0] request_h2_line_q;
   entry_vector_t                    predecessor_h2_q;
@@ -57,11 +56,9 @@ module edg_hazard
   entry_vector_t                    complete_hit;
   logic          [ COMPLETIONS-1:0] woken_valid;
   index_t        [ COMPLETIONS-1:0] woken_entry;
-  logic          [ COMPLETIONS-1:0] woken_strict;
   logic          [ COMPLETIONS-1:0] woken_valid_q;
   index_t        [ COMPLETIONS-1:0] woken_entry_q;
-  logic          [ COMPLETIONS-1:0] woken_strict_q;
-  logic          [ COMPLETIONS-1:0] wake_push;
+
   entry_vector_t                    wake_hit;
 
   // issue lists
@@ -85,7 +82,7 @@ module edg_hazard
   index_t                           wake_tail;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             order_push;
-  logic                             order_ready;
+  logic                             wake_open;
   logic                             order_turn;
   logic          [     BURST_W-1:0] wake_burst_q;
   logic                             issue_load;
@@ -158,7 +155,7 @@ module edg_hazard
   end
 
   // h1 compare
-  // Only the valid bit, the entry and the line take part in ordering.
+  // Only the valid bit, the entry, the line and the strict flag take part in ordering.
   /* verilator lint_off UNUSEDSIGNAL */
   grant_t grant_h1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -182,9 +179,11 @@ module edg_hazard
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_h2_valid_q <= 1'b0;
+      request_h2_valid_q  <= 1'b0;
+      request_h2_strict_q <= 1'b0;
     end else begin
-      request_h2_valid_q <= request_h1.valid;
+      request_h2_valid_q  <= request_h1.valid;
+      request_h2_strict_q <= request_h1.valid && grant_h1.strict;
     end
   end
 
@@ -228,7 +227,6 @@ module edg_hazard
       woken_entry[k] = link_at(successor_entry_q, index_of(tracker_hazard_complete_i[k].entry));
       woken_valid[k] = tracker_hazard_complete_i[k].valid &&
           flag_at(successor_valid_q, index_of(tracker_hazard_complete_i[k].entry));
-      woken_strict[k] = flag_at(successor_strict_q, index_of(tracker_hazard_complete_i[k].entry));
     end
   end
 
@@ -242,17 +240,13 @@ module edg_hazard
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < COMPLETIONS; k++) begin
-      if (woken_valid[k]) begin
-        woken_entry_q[k]  <= woken_entry[k];
-        woken_strict_q[k] <= woken_strict[k];
-      end
+      if (woken_valid[k]) woken_entry_q[k] <= woken_entry[k];
     end
   end
 
   always_comb begin
     wake_hit = '0;
     for (int unsigned k = 0; k < COMPLETIONS; k++) begin
-      wake_push[k] = woken_valid_q[k] && !woken_strict_q[k];
       if (woken_valid_q[k]) begin
         wake_hit = wake_hit | decode(TRACKER_ID_W'(woken_entry_q[k]));
       end
@@ -279,25 +273,41 @@ module edg_hazard
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (new_write_h2[i]) entry_line_q[i] <= request_h2_line_q;
-      if (link_write_h2[i]) begin
-        successor_entry_q[i]  <= index_of(request_h2_entry_q);
-        successor_strict_q[i] <= strict_order_i;
-      end
+      if (link_write_h2[i]) successor_entry_q[i] <= index_of(request_h2_entry_q);
     end
   end
 
   // issue lists
-  // Woken entries go first. The order list holds the entries that were ready in H2 and,
-  // in strict mode, every entry in commit order, so its head may still be waiting. A steady
-  // stream of wakes would starve the order list, so its ready head takes the port after
-  // WAKE_BURST woken entries in a row.
-  assign order_push  = request_h2_valid_q && (strict_order_i || ready_h2);
+  // Woken entries go first. The order list holds the entries that were ready in H2, in
+  // commit order. A steady stream of wakes would starve the order list, so its head takes
+  // the port after WAKE_BURST woken entries in a row.
+  assign order_push  = request_h2_valid_q && ready_h2;
   assign issue_load  = !issue_valid_q || tracker_hazard_issue_ready_i;
-  assign order_ready = order_valid && !flag_at(entry_waiting_q, order_head);
-  assign order_turn  = order_ready && (wake_burst_q == BURST_W'(WAKE_BURST));
-  assign wake_pop    = issue_load && wake_valid && !order_turn;
-  assign order_pop   = issue_load && order_ready && (!wake_valid || order_turn);
+  assign order_turn  = order_valid && (wake_burst_q == BURST_W'(WAKE_BURST));
+  assign wake_pop    = issue_load && wake_valid && wake_open && !order_turn;
+  assign order_pop   = issue_load && order_valid && (!wake_valid || !wake_open || order_turn);
   assign issue_entry = wake_pop ? wake_head : order_head;
+
+  // strict issue
+  // Every woken entry was committed after the strict entries still in the order list, so the
+  // wake list waits until the youngest of them has issued. The span counts the order list
+  // from its head to that entry.
+  logic [TRACKER_COUNT_W-1:0] strict_span_q;
+  logic [TRACKER_COUNT_W-1:0] order_count_next;
+
+  assign order_count_next = order_count + TRACKER_COUNT_W'(order_push) -
+      TRACKER_COUNT_W'(order_pop);
+  assign wake_open = (strict_span_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strict_span_q <= '0;
+    end else if (order_push && request_h2_strict_q) begin
+      strict_span_q <= order_count_next;
+    end else if (order_pop && !wake_open) begin
+      strict_span_q <= strict_span_q - 1'b1;
+    end
+  end
 
   edg_hazard_list #(
       .TRACKERS(TRACKERS),
@@ -305,7 +315,7 @@ module edg_hazard
   ) u_wake_list (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_i      (wake_push),
+      .push_i      (woken_valid_q),
       .push_entry_i(woken_entry_q),
       .pop_i       (wake_pop),
       .next_entry_i(link_at(next_entry_q, wake_head)),
@@ -340,7 +350,7 @@ module edg_hazard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_burst_q <= '0;
-    end else if (order_pop || !order_ready) begin
+    end else if (order_pop || !order_valid) begin
       wake_burst_q <= '0;
     end else if (wake_pop) begin
       wake_burst_q <= wake_burst_q + 1'b1;
@@ -385,7 +395,7 @@ module edg_hazard
   assign hazard_tracker_issue_o.line = issue_line_q;
 
   // arbiter ready
-  assign backlog = BACKLOG_W'(wake_count) + BACKLOG_W'(wake_push[0]) + BACKLOG_W'(wake_push[1]) +
+  assign backlog = BACKLOG_W'(wake_count) + BACKLOG_W'(woken_valid_q[0]) + BACKLOG_W'(woken_valid_q[1]) +
       BACKLOG_W'(order_count) + BACKLOG_W'(issue_valid_q) + BACKLOG_W'(request_h2_valid_q) +
       BACKLOG_W'(request_h1.valid) + BACKLOG_W'(1'b1);
 

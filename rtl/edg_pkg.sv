@@ -185,9 +185,11 @@ package edg_pkg;
     logic                   epoch;
   } header_t;
 
+  // next_same_line: the entry behind the head targets the head's line
   typedef struct packed {
     logic    valid;
     logic    more;
+    logic    next_same_line;
     header_t header;
   } queue_head_t;
 
@@ -198,6 +200,8 @@ package edg_pkg;
     header_t                   header;
     logic [SEQ_W-1:0]          seq;
     logic                      first_class;
+    logic                      strict;
+    logic                      logged;
     logic [TRACKER_ID_W-1:0]   entry;
   } grant_t;
 
@@ -268,6 +272,8 @@ package edg_pkg;
     logic [INFLIGHT_W-1:0]        inflight_limit;
     logic [TIMEOUT_W-1:0]         rsp_timeout;
     logic [POOL_EXTENT_W-1:0]     trace_base;
+    logic [WEIGHT_W-1:0]          log_weight;
+    logic [TRACKER_COUNT_W-1:0]   log_reserve;
   } config_t;
 
   // status and events toward the registers
@@ -294,6 +300,190 @@ package edg_pkg;
     logic poison;
   } channel_event_t;
 
+  // trace records
+  localparam int unsigned RECORD_W = 128;
+  localparam int unsigned RECORDS_PER_LINE = DATA_W / RECORD_W;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned URGENT_W = 12;
+  localparam int unsigned CAUSE_W = 3;
+  // a log command carries its ring line index in {slot, tag} of its header
+  localparam int unsigned LOG_INDEX_W = DATA_SLOT_W + TAG_W;
+  // age a queue head must reach before a grant while a host or range trigger is armed
+  localparam int unsigned CUT_HOLD = 8;
+
+  typedef enum logic [2:0] {
+    RECORD_PAD     = 3'd0,
+    RECORD_COMMIT  = 3'd1,
+    RECORD_GAP     = 3'd2,
+    RECORD_START   = 3'd3,
+    RECORD_STOP    = 3'd4,
+    RECORD_DIVERGE = 3'd5
+  } record_kind_e;
+
+  typedef enum logic [CAUSE_W-1:0] {
+    TRIGGER_NONE      = 3'd0,
+    TRIGGER_HOST      = 3'd1,
+    TRIGGER_RANGE     = 3'd2,
+    TRIGGER_WINDOW    = 3'd3,
+    TRIGGER_IMMEDIATE = 3'd4
+  } trigger_cause_e;
+
+  typedef enum logic [CAUSE_W-1:0] {
+    STOP_NONE    = 3'd0,
+    STOP_WINDOW  = 3'd1,
+    STOP_LIMIT   = 3'd2,
+    STOP_COMMAND = 3'd3,
+    STOP_REGION  = 3'd4
+  } stop_cause_e;
+
+  typedef enum logic [1:0] {
+    DIVERGE_MISMATCH = 2'd0,
+    DIVERGE_TIMEOUT  = 2'd1,
+    DIVERGE_GAP      = 2'd2,
+    DIVERGE_HOST     = 2'd3
+  } divergence_cause_e;
+
+  // one record, bits [127:0] in this order from the top
+  typedef struct packed {
+    logic [TIME_W-1:0]      timestamp;
+    logic [SEQ_W-1:0]       seq;
+    logic [POOL_LINE_W-1:0] line;
+    logic [TAG_W-1:0]       tag;
+    logic [OPCODE_W-1:0]    opcode;
+    logic [HOST_ID_W-1:0]   host;
+    logic [CAUSE_W-1:0]     cause;
+    record_kind_e           kind;
+  } record_t;
+
+  typedef struct packed {
+    logic [7:0]              reserved_high;
+    logic [POOL_LINE_W-1:0]  observed_line;
+    logic [POOL_LINE_W-1:0]  expected_line;
+    logic [SEQ_W-1:0]        seq;
+    logic [6:0]              reserved_low;
+    logic                    observed_valid;
+    logic [OPCODE_W-1:0]     observed_opcode;
+    logic [OPCODE_W-1:0]     expected_opcode;
+    logic [HOST_ID_W-1:0]    host;
+    logic [CHANNEL_ID_W-1:0] channel;
+    divergence_cause_e       cause;
+    record_kind_e            kind;
+  } divergence_t;
+
+  // trace fields as written, taken by the capture control at the arm
+  typedef struct packed {
+    logic                   best_effort;
+    logic                   host_trigger;
+    logic                   range_trigger;
+    logic                   window_trigger;
+    logic [MAX_HOSTS-1:0]   host_mask;
+    logic [POOL_LINE_W-1:0] range_base;
+    logic [POOL_LINE_W-1:0] range_limit;
+    logic [TIME_W-1:0]      window_start;
+    logic [TIME_W-1:0]      window_end;
+    logic [COUNT_W-1:0]     record_limit;
+    logic [URGENT_W-1:0]    urgent;
+  } trace_config_t;
+
+  // register commands, one-cycle pulses in the cycle after the access phase
+  typedef struct packed {
+    logic arm;
+    logic stop;
+    logic replay_start;
+    logic replay_abort;
+  } trace_command_t;
+
+  // capture control toward the ingress units, for the host and range triggers
+  typedef struct packed {
+    logic                   armed;
+    logic                   host_trigger;
+    logic                   range_trigger;
+    logic [MAX_HOSTS-1:0]   host_mask;
+    logic [POOL_LINE_W-1:0] range_base;
+    logic [POOL_LINE_W-1:0] range_limit;
+  } trace_arm_t;
+
+  // a request that passed decode and matched an armed trigger
+  typedef struct packed {
+    logic              host;
+    logic              range;
+    logic [TIME_W-1:0] arrival;
+  } trace_trigger_t;
+
+  // capture control toward every channel, the same in every channel in every cycle
+  typedef struct packed {
+    logic                clear;
+    logic                hold_young;
+    logic                start;
+    logic                stop;
+    logic                capturing;
+    logic                best_effort;
+    logic [CAUSE_W-1:0]  cause;
+    logic [TIME_W-1:0]   cut;
+    logic [COUNT_W-1:0]  record_limit;
+    logic [URGENT_W-1:0] urgent;
+  } trace_channel_command_t;
+
+  typedef struct packed {
+    logic limit;
+    logic region_full;
+    logic flushed;
+    logic idle;
+    logic dropped;
+  } trace_channel_state_t;
+
+  typedef struct packed {
+    logic                  armed;
+    logic                  capturing;
+    logic                  stopped;
+    logic                  refused;
+    logic [CAUSE_W-1:0]    stop_cause;
+    logic                  lost;
+  } trace_status_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] records;
+    logic [COUNT_W-1:0] dropped;
+    logic [COUNT_W-1:0] spilled;
+  } trace_counters_t;
+
+  // replay control toward every channel
+  typedef struct packed {
+    logic start;
+    logic active;
+  } replay_command_t;
+
+  typedef struct packed {
+    logic        done;
+    logic        diverge;
+    divergence_t divergence;
+  } replay_channel_state_t;
+
+  typedef struct packed {
+    logic active;
+    logic diverged;
+    logic done;
+    logic refused;
+  } replay_status_t;
+
+  // log commands toward the tracker and back
+  typedef struct packed {
+    logic                   valid;
+    logic [LOG_INDEX_W-1:0] index;
+  } log_wdata_read_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [LOG_INDEX_W-1:0] index;
+    logic [DATA_W-1:0]      data;
+  } log_rdata_t;
+
+  // next ring line toward the replay sequencer
+  typedef struct packed {
+    logic              valid;
+    logic [DATA_W-1:0] data;
+  } log_line_t;
+
   // channel selection: low bits of the pool line XOR two higher fields
   function automatic logic [CHANNEL_ID_W-1:0] channel_of(
       input logic [POOL_LINE_W-1:0] pool_line, input int unsigned channel_bits);
@@ -310,6 +500,18 @@ package edg_pkg;
     return pool_line >> channel_bits;
   endfunction
 
+  // inverse of the two above
+  function automatic logic [POOL_LINE_W-1:0] pool_line_of(
+      input logic [CHANNEL_ID_W-1:0] channel, input logic [POOL_LINE_W-1:0] channel_line,
+      input int unsigned channel_bits);
+    logic [POOL_LINE_W-1:0] pool_line;
+    pool_line = channel_line << channel_bits;
+    for (int unsigned b = 0; b < channel_bits; b++) begin
+      pool_line[b] = channel[b] ^ pool_line[CHANNEL_HASH_LOW+b] ^ pool_line[CHANNEL_HASH_HIGH+b];
+    end
+    return pool_line;
+  endfunction
+
   // register map, byte offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD = 16'h0004;
@@ -323,13 +525,32 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TIME_LO = 16'h0024;
   localparam logic [APB_ADDR_W-1:0] REG_TIME_HI = 16'h0028;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_OWNERS = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_CTRL = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_STATUS = 16'h0084;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_HOST_MASK = 16'h0088;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_RANGE_BASE_LO = 16'h0090;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_RANGE_BASE_HI = 16'h0094;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_RANGE_LIMIT_LO = 16'h0098;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_RANGE_LIMIT_HI = 16'h009C;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_WINDOW_START_LO = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_WINDOW_START_HI = 16'h00A4;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_WINDOW_END_LO = 16'h00A8;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_WINDOW_END_HI = 16'h00AC;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_RECORD_LIMIT = 16'h00B0;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACE_URGENT = 16'h00B4;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_WEIGHT = 16'h00B8;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_RESERVE = 16'h00BC;
+  localparam logic [APB_ADDR_W-1:0] REG_REPLAY_CTRL = 16'h00C0;
+  localparam logic [APB_ADDR_W-1:0] REG_REPLAY_STATUS = 16'h00C4;
+  localparam logic [APB_ADDR_W-1:0] REG_REPLAY_TIMEOUT = 16'h00C8;
+  localparam logic [APB_ADDR_W-1:0] REG_REPLAY_DIV0 = 16'h00D0;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_ENTRY = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_CMD = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_STATUS = 16'h004C;
   localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_HOST_STRIDE = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_BASE = 16'h0400;
-  localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_STRIDE = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_STRIDE = 16'h0040;
 
   // offsets inside a host block
   localparam logic [APB_ADDR_W-1:0] HREG_CTRL = 16'h00;
@@ -352,6 +573,10 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] CREG_WRITES = 16'h08;
   localparam logic [APB_ADDR_W-1:0] CREG_MEM_ERRORS = 16'h0C;
   localparam logic [APB_ADDR_W-1:0] CREG_POISON = 16'h10;
+  localparam logic [APB_ADDR_W-1:0] CREG_TRACE_RECORDS = 16'h14;
+  localparam logic [APB_ADDR_W-1:0] CREG_TRACE_DROPPED = 16'h18;
+  localparam logic [APB_ADDR_W-1:0] CREG_REPLAY_LENGTH = 16'h1C;
+  localparam logic [APB_ADDR_W-1:0] CREG_TRACE_SPILLED = 16'h20;
 
   localparam logic [31:0] ID_VALUE = 32'h4544_4731;
 
@@ -360,6 +585,9 @@ package edg_pkg;
   localparam int unsigned IRQ_HOST_FATAL = 1;
   localparam int unsigned IRQ_INIT_DONE = 2;
   localparam int unsigned IRQ_MEM_ERROR = 3;
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_TRACE_STOPPED = 4;
+  localparam int unsigned IRQ_REPLAY_DIVERGED = 5;
+  localparam int unsigned IRQ_REPLAY_DONE = 6;
+  localparam int unsigned IRQ_W = 7;
 
 endpackage

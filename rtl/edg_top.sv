@@ -86,6 +86,27 @@ module edg_top
   logic regs_extent_command_valid;
   extent_command_t regs_extent_command;
   logic [TIME_W-1:0] regs_time;
+  trace_config_t regs_trace_config;
+  trace_command_t regs_trace_command;
+  logic [TIMEOUT_W-1:0] regs_replay_timeout;
+  logic [NUM_CHANNELS-1:0][COUNT_W-1:0] regs_replay_length;
+
+  // capture and replay control
+  trace_status_t trace_regs_status;
+  logic trace_regs_stopped;
+  trace_arm_t trace_ingress_arm;
+  trace_trigger_t [NUM_HOSTS-1:0] ingress_trace_trigger;
+  trace_channel_command_t trace_channel_command;
+  trace_channel_state_t [NUM_CHANNELS-1:0] log_trace_state;
+  trace_counters_t [NUM_CHANNELS-1:0] log_regs_counters;
+  logic trace_replay_busy;
+  replay_status_t replay_regs_status;
+  divergence_t replay_regs_divergence;
+  logic replay_regs_diverged;
+  logic replay_regs_done;
+  replay_command_t replay_channel_command;
+  replay_channel_state_t [NUM_CHANNELS-1:0] replay_control_state;
+  logic replay_trace_active;
 
   // extent table
   extent_lookup_t [NUM_HOSTS-1:0] ingress_extent_lookup;
@@ -168,6 +189,17 @@ module edg_top
       .regs_extent_command_valid_o(regs_extent_command_valid),
       .regs_extent_command_o      (regs_extent_command),
       .regs_time_o                (regs_time),
+      .regs_trace_config_o        (regs_trace_config),
+      .regs_trace_command_o       (regs_trace_command),
+      .regs_replay_timeout_o      (regs_replay_timeout),
+      .regs_replay_length_o       (regs_replay_length),
+      .trace_regs_status_i        (trace_regs_status),
+      .trace_regs_stopped_i       (trace_regs_stopped),
+      .log_regs_counters_i        (log_regs_counters),
+      .replay_regs_status_i       (replay_regs_status),
+      .replay_regs_divergence_i   (replay_regs_divergence),
+      .replay_regs_diverged_i     (replay_regs_diverged),
+      .replay_regs_done_i         (replay_regs_done),
       .extent_regs_state_i        (extent_regs_state),
       .extent_regs_done_i         (extent_regs_done),
       .extent_init_done_i         (extent_init_done),
@@ -197,6 +229,49 @@ module edg_top
       .regs_extent_trace_base_i      (regs_config.trace_base),
       .extent_regs_state_o           (extent_regs_state),
       .extent_regs_done_o            (extent_regs_done)
+  );
+
+  edg_trace_control #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_trace_control (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .regs_trace_config_i     (regs_trace_config),
+      .regs_trace_command_i    (regs_trace_command),
+      .regs_trace_base_i       (regs_config.trace_base),
+      .regs_trace_log_reserve_i(regs_config.log_reserve),
+      .regs_trace_time_i       (regs_time),
+      .trace_regs_status_o     (trace_regs_status),
+      .trace_regs_stopped_o    (trace_regs_stopped),
+      .trace_ingress_arm_o     (trace_ingress_arm),
+      .ingress_trace_trigger_i (ingress_trace_trigger),
+      .trace_channel_command_o (trace_channel_command),
+      .log_trace_state_i       (log_trace_state),
+      .replay_trace_active_i   (replay_trace_active),
+      .trace_replay_busy_o     (trace_replay_busy)
+  );
+
+  edg_replay_control #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_replay_control (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .regs_replay_command_i    (regs_trace_command),
+      .regs_replay_trace_base_i (regs_config.trace_base),
+      .regs_replay_log_reserve_i(regs_config.log_reserve),
+      .replay_regs_status_o     (replay_regs_status),
+      .replay_regs_divergence_o (replay_regs_divergence),
+      .replay_regs_diverged_o   (replay_regs_diverged),
+      .replay_regs_done_o       (replay_regs_done),
+      .ingress_replay_state_i   (ingress_regs_state),
+      .extent_replay_busy_i     (extent_regs_state.busy),
+      .trace_replay_busy_i      (trace_replay_busy),
+      .log_replay_state_i       (log_trace_state),
+      .replay_channel_command_o (replay_channel_command),
+      .replay_control_state_i   (replay_control_state),
+      .replay_trace_active_o    (replay_trace_active)
   );
 
   // host ingress
@@ -238,6 +313,8 @@ module edg_top
         .ingress_extent_idle_o            (ingress_extent_idle[h]),
         .extent_ingress_init_done_i       (extent_init_done),
         .ingress_arbiter_head_o           (ingress_arbiter_head[h]),
+        .trace_ingress_arm_i              (trace_ingress_arm),
+        .ingress_trace_trigger_o          (ingress_trace_trigger[h]),
         .arbiter_ingress_pop_i            (ingress_pop),
         .tracker_ingress_wdata_read_i     (ingress_wdata_read),
         .ingress_tracker_wdata_o          (ingress_tracker_wdata[h]),
@@ -282,11 +359,25 @@ module edg_top
     issue_t hazard_tracker_issue;
     logic tracker_hazard_issue_ready;
     complete_t [1:0] tracker_hazard_complete;
-    // verilator lint_off UNUSEDSIGNAL
-    // read by the trace logger and replay sequencer, which are not built yet
     logic arbiter_log_grant;
     logic arbiter_replay_grant;
-    // verilator lint_on UNUSEDSIGNAL
+    logic [SEQ_W-1:0] arbiter_log_next_seq;
+    logic log_arbiter_request;
+    logic log_arbiter_urgent;
+    logic log_arbiter_hold;
+    header_t log_arbiter_header;
+    log_wdata_read_t tracker_log_wdata_read;
+    wdata_t log_tracker_wdata;
+    log_rdata_t tracker_log_rdata;
+    logic tracker_log_write_done;
+    log_line_t log_replay_line;
+    logic replay_log_pop;
+    logic replay_log_done;
+    logic replay_arbiter_active;
+    logic replay_arbiter_valid;
+    logic [HOST_ID_W-1:0] replay_arbiter_host;
+    opcode_e replay_arbiter_opcode;
+    logic [POOL_LINE_W-1:0] replay_arbiter_line;
 
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
       assign channel_head[h]           = ingress_arbiter_head[h][c];
@@ -294,7 +385,6 @@ module edg_top
       assign channel_wdata[h]          = ingress_tracker_wdata[h][c];
     end
 
-    // the trace logger and replay sequencer are not built yet, so their arbiter ports rest
     edg_arbiter #(
         .NUM_HOSTS(NUM_HOSTS)
     ) u_arbiter (
@@ -310,19 +400,23 @@ module edg_top
         .hazard_arbiter_ready_i           (hazard_arbiter_ready),
         .tracker_arbiter_second_done_i    (tracker_arbiter_second_done),
         .regs_arbiter_weight_i            (regs_arbiter_weight),
-        .regs_arbiter_log_weight_i        ('0),
+        .regs_arbiter_log_weight_i        (regs_config.log_weight),
         .regs_arbiter_inflight_limit_i    (regs_config.inflight_limit),
-        .log_arbiter_request_i            (1'b0),
-        .log_arbiter_urgent_i             (1'b0),
-        .log_arbiter_hold_i               (1'b0),
-        .log_arbiter_header_i             ('0),
+        .log_arbiter_request_i            (log_arbiter_request),
+        .log_arbiter_urgent_i             (log_arbiter_urgent),
+        .log_arbiter_hold_i               (log_arbiter_hold),
+        .log_arbiter_header_i             (log_arbiter_header),
         .arbiter_log_grant_o              (arbiter_log_grant),
-        .replay_arbiter_active_i          (1'b0),
-        .replay_arbiter_valid_i           (1'b0),
-        .replay_arbiter_host_i            ('0),
-        .replay_arbiter_opcode_i          (OP_RD),
-        .replay_arbiter_line_i            ('0),
+        .replay_arbiter_active_i          (replay_arbiter_active),
+        .replay_arbiter_valid_i           (replay_arbiter_valid),
+        .replay_arbiter_host_i            (replay_arbiter_host),
+        .replay_arbiter_opcode_i          (replay_arbiter_opcode),
+        .replay_arbiter_line_i            (replay_arbiter_line),
         .arbiter_replay_grant_o           (arbiter_replay_grant),
+        .regs_arbiter_time_i              (regs_time),
+        .trace_arbiter_command_i          (trace_channel_command),
+        .tracker_arbiter_complete_i       (tracker_hazard_complete),
+        .arbiter_log_next_seq_o           (arbiter_log_next_seq),
         .arbiter_tracker_alloc_o          (arbiter_tracker_alloc),
         .arbiter_tracker_alloc_requester_o(arbiter_tracker_alloc_requester),
         .arbiter_grant_o                  (arbiter_grant[c])
@@ -333,7 +427,6 @@ module edg_top
     ) u_hazard (
         .clk                         (clk),
         .rst_n                       (rst_sync_n),
-        .strict_order_i              (1'b0),
         .arbiter_hazard_grant_i      (arbiter_grant[c]),
         .tracker_hazard_complete_i   (tracker_hazard_complete),
         .hazard_tracker_issue_o      (hazard_tracker_issue),
@@ -349,6 +442,7 @@ module edg_top
         .rst_n                            (rst_sync_n),
         .regs_tracker_reserve_i           (regs_tracker_reserve),
         .regs_tracker_cap_i               (regs_tracker_cap),
+        .regs_tracker_log_reserve_i       (regs_config.log_reserve),
         .ingress_fatal_i                  (ingress_fatal),
         .tracker_arbiter_entry_ok_o       (tracker_arbiter_entry_ok),
         .tracker_arbiter_log_entry_ok_o   (tracker_arbiter_log_entry_ok),
@@ -363,6 +457,10 @@ module edg_top
         .tracker_extent_done_o            (tracker_extent_done[c]),
         .tracker_ingress_wdata_read_o     (tracker_ingress_wdata_read[c]),
         .ingress_tracker_wdata_i          (channel_wdata),
+        .tracker_log_wdata_read_o         (tracker_log_wdata_read),
+        .log_tracker_wdata_i              (log_tracker_wdata),
+        .tracker_log_rdata_o              (tracker_log_rdata),
+        .tracker_log_write_done_o         (tracker_log_write_done),
         .pool_mem_awvalid_o               (pool_mem_awvalid_o[c]),
         .mem_pool_awready_i               (mem_pool_awready_i[c]),
         .pool_mem_awid_o                  (pool_mem_awid_o[c]),
@@ -398,6 +496,61 @@ module edg_top
         .tracker_response_host_o          (tracker_response_host[c]),
         .response_tracker_credit_i        (response_tracker_credit[c]),
         .tracker_regs_event_o             (tracker_regs_event[c])
+    );
+
+    edg_trace_logger #(
+        .NUM_HOSTS   (NUM_HOSTS),
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .CHANNEL     (c),
+        .LOG_RECORDS (LOG_RECORDS)
+    ) u_trace_logger (
+        .clk                     (clk),
+        .rst_n                   (rst_sync_n),
+        .regs_log_time_i         (regs_time),
+        .regs_log_trace_base_i   (regs_config.trace_base),
+        .trace_log_command_i     (trace_channel_command),
+        .log_trace_state_o       (log_trace_state[c]),
+        .log_regs_counters_o     (log_regs_counters[c]),
+        .arbiter_log_commit_i    (arbiter_grant[c]),
+        .arbiter_log_next_seq_i  (arbiter_log_next_seq),
+        .log_arbiter_request_o   (log_arbiter_request),
+        .log_arbiter_urgent_o    (log_arbiter_urgent),
+        .log_arbiter_hold_o      (log_arbiter_hold),
+        .log_arbiter_header_o    (log_arbiter_header),
+        .arbiter_log_grant_i     (arbiter_log_grant),
+        .tracker_log_wdata_read_i(tracker_log_wdata_read),
+        .log_tracker_wdata_o     (log_tracker_wdata),
+        .tracker_log_rdata_i     (tracker_log_rdata),
+        .tracker_log_write_done_i(tracker_log_write_done),
+        .replay_log_command_i    (replay_channel_command),
+        .log_replay_line_o       (log_replay_line),
+        .replay_log_pop_i        (replay_log_pop),
+        .replay_log_done_i       (replay_log_done)
+    );
+
+    edg_replay_sequencer #(
+        .NUM_HOSTS   (NUM_HOSTS),
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .CHANNEL     (c)
+    ) u_replay_sequencer (
+        .clk                       (clk),
+        .rst_n                     (rst_sync_n),
+        .replay_sequencer_command_i(replay_channel_command),
+        .regs_replay_length_i      (regs_replay_length[c]),
+        .regs_replay_timeout_i     (regs_replay_timeout),
+        .replay_control_state_o    (replay_control_state[c]),
+        .log_replay_line_i         (log_replay_line),
+        .replay_log_pop_o          (replay_log_pop),
+        .replay_log_done_o         (replay_log_done),
+        .ingress_replay_head_i     (channel_head),
+        .ingress_replay_fatal_i    (ingress_fatal),
+        .ingress_replay_active_i   (pool_host_active_o),
+        .replay_arbiter_active_o   (replay_arbiter_active),
+        .replay_arbiter_valid_o    (replay_arbiter_valid),
+        .replay_arbiter_host_o     (replay_arbiter_host),
+        .replay_arbiter_opcode_o   (replay_arbiter_opcode),
+        .replay_arbiter_line_o     (replay_arbiter_line),
+        .arbiter_replay_grant_i    (arbiter_replay_grant)
     );
   end
 

@@ -8,6 +8,7 @@ module edg_tracker
     input logic                                      rst_n,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve_i,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap_i,
+    input logic [TRACKER_COUNT_W-1:0]                regs_tracker_log_reserve_i,
     input logic [NUM_HOSTS-1:0]                      ingress_fatal_i,
 
     // allocation
@@ -28,6 +29,12 @@ module edg_tracker
     // write data from the host banks
     output wdata_read_t                 tracker_ingress_wdata_read_o,
     input  wdata_t      [NUM_HOSTS-1:0] ingress_tracker_wdata_i,
+
+    // spill data from the trace ring, log read data into it
+    output log_wdata_read_t tracker_log_wdata_read_o,
+    input  wdata_t          log_tracker_wdata_i,
+    output log_rdata_t      tracker_log_rdata_o,
+    output logic            tracker_log_write_done_o,
 
     // axi4 master
     output logic                    pool_mem_awvalid_o,
@@ -129,6 +136,9 @@ module edg_tracker
   // The log requester gets its own reserve together with the trace logger,
   // until then it is never offered an entry.
   assign tracker_arbiter_log_entry_ok_o = 1'b0;
+  assign tracker_log_wdata_read_o = '0;
+  assign tracker_log_rdata_o = '0;
+  assign tracker_log_write_done_o = 1'b0;
 
   // issue path
   logic write_beat;

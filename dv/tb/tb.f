@@ -4,6 +4,8 @@ dv/tb/edg_tb_pkg.sv
 dv/tb/edg_env.sv
 dv/tb/edg_tests.sv
 dv/tb/edg_pool_tests.sv
+dv/tb/edg_trace_tests.sv
+dv/tb/edg_replay_tests.sv
 dv/tb/edg_host_if.sv
 dv/tb/edg_apb_if.sv
 dv/tb/edg_ctrl_if.sv

@@ -6,6 +6,8 @@ module tb_edg
   import edg_env_pkg::*;
   import edg_tests_pkg::*;
   import edg_pool_tests_pkg::*;
+  import edg_trace_tests_pkg::*;
+  import edg_replay_tests_pkg::*;
 #(
     parameter int NUM_HOSTS = 8,
     parameter int NUM_CHANNELS = 4,
@@ -247,7 +249,7 @@ module tb_edg
   end
 
   edg_env        env;
-  edg_pool_tests tests;
+  edg_replay_tests tests;
 
   // cycle count, watchdog, model errors
   longint        cycle_limit;
