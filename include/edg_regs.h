@@ -125,11 +125,36 @@
 #define EDG_REG_EXT_CMD         0x048u
 #define EDG_REG_EXT_STATUS      0x04Cu
 
+/* trace and replay registers */
+#define EDG_REG_TRACE_CTRL             0x080u
+#define EDG_REG_TRACE_STATUS           0x084u
+#define EDG_REG_TRACE_HOST_MASK        0x088u
+#define EDG_REG_TRACE_RANGE_BASE_LO    0x090u
+#define EDG_REG_TRACE_RANGE_BASE_HI    0x094u
+#define EDG_REG_TRACE_RANGE_LIMIT_LO   0x098u
+#define EDG_REG_TRACE_RANGE_LIMIT_HI   0x09Cu
+#define EDG_REG_TRACE_WINDOW_START_LO  0x0A0u
+#define EDG_REG_TRACE_WINDOW_START_HI  0x0A4u
+#define EDG_REG_TRACE_WINDOW_END_LO    0x0A8u
+#define EDG_REG_TRACE_WINDOW_END_HI    0x0ACu
+#define EDG_REG_TRACE_RECORD_LIMIT     0x0B0u
+#define EDG_REG_TRACE_URGENT           0x0B4u
+#define EDG_REG_LOG_WEIGHT             0x0B8u
+#define EDG_REG_LOG_RESERVE            0x0BCu
+#define EDG_REG_REPLAY_CTRL            0x0C0u
+#define EDG_REG_REPLAY_STATUS          0x0C4u
+#define EDG_REG_REPLAY_TIMEOUT         0x0C8u
+#define EDG_REG_REPLAY_DIV0            0x0D0u
+#define EDG_REG_REPLAY_DIV1            0x0D4u
+#define EDG_REG_REPLAY_DIV2            0x0D8u
+#define EDG_REG_REPLAY_DIV3            0x0DCu
+#define EDG_REG_REPLAY_DIV(word)       (EDG_REG_REPLAY_DIV0 + 4u * (unsigned)(word))
+
 /* register blocks */
 #define EDG_REG_HOST_BASE           0x100u
 #define EDG_REG_HOST_STRIDE         0x040u
 #define EDG_REG_CHANNEL_BASE        0x400u
-#define EDG_REG_CHANNEL_STRIDE      0x020u
+#define EDG_REG_CHANNEL_STRIDE      0x040u
 
 #define EDG_HOST_REG(h, off)    (EDG_REG_HOST_BASE + EDG_REG_HOST_STRIDE * (unsigned)(h) + (unsigned)(off))
 #define EDG_CHANNEL_REG(c, off) (EDG_REG_CHANNEL_BASE + EDG_REG_CHANNEL_STRIDE * (unsigned)(c) + (unsigned)(off))
@@ -156,6 +181,10 @@
 #define EDG_CREG_WRITES         0x08u
 #define EDG_CREG_MEM_ERRORS     0x0Cu
 #define EDG_CREG_POISON         0x10u
+#define EDG_CREG_TRACE_RECORDS  0x14u
+#define EDG_CREG_TRACE_DROPPED  0x18u
+#define EDG_CREG_REPLAY_LENGTH  0x1Cu
+#define EDG_CREG_TRACE_SPILLED  0x20u
 
 /* field access, masks are in place */
 #define EDG_FIELD_GET(value, field)  (((unsigned)(value) & field##_MASK) >> field##_SHIFT)
@@ -195,11 +224,17 @@
 #define EDG_IRQ_HOST_FATAL_BIT      1u
 #define EDG_IRQ_INIT_DONE_BIT       2u
 #define EDG_IRQ_MEM_ERROR_BIT       3u
+#define EDG_IRQ_TRACE_STOPPED_BIT   4u
+#define EDG_IRQ_REPLAY_DIVERGED_BIT 5u
+#define EDG_IRQ_REPLAY_DONE_BIT     6u
 #define EDG_IRQ_EXTENT_DONE         (1u << EDG_IRQ_EXTENT_DONE_BIT)
 #define EDG_IRQ_HOST_FATAL          (1u << EDG_IRQ_HOST_FATAL_BIT)
 #define EDG_IRQ_INIT_DONE           (1u << EDG_IRQ_INIT_DONE_BIT)
 #define EDG_IRQ_MEM_ERROR           (1u << EDG_IRQ_MEM_ERROR_BIT)
-#define EDG_IRQ_ALL                 0x0000000Fu
+#define EDG_IRQ_TRACE_STOPPED       (1u << EDG_IRQ_TRACE_STOPPED_BIT)
+#define EDG_IRQ_REPLAY_DIVERGED     (1u << EDG_IRQ_REPLAY_DIVERGED_BIT)
+#define EDG_IRQ_REPLAY_DONE         (1u << EDG_IRQ_REPLAY_DONE_BIT)
+#define EDG_IRQ_ALL                 0x0000007Fu
 #define EDG_IRQ_STATUS_RESET        0x00000000u
 #define EDG_IRQ_ENABLE_RESET        0x00000000u
 
@@ -253,6 +288,186 @@
 #define EDG_EXT_STATUS_CODE_SHIFT   4u
 #define EDG_EXT_STATUS_CODE_MASK    0x00000070u
 #define EDG_EXT_STATUS_RESET        0x00000000u
+
+/* TRACE_CTRL, arm and stop are write-only pulses */
+#define EDG_TRACE_CTRL_ARM_SHIFT             0u
+#define EDG_TRACE_CTRL_ARM_MASK              0x00000001u
+#define EDG_TRACE_CTRL_STOP_SHIFT            1u
+#define EDG_TRACE_CTRL_STOP_MASK             0x00000002u
+#define EDG_TRACE_CTRL_BEST_EFFORT_SHIFT     2u
+#define EDG_TRACE_CTRL_BEST_EFFORT_MASK      0x00000004u
+#define EDG_TRACE_CTRL_HOST_TRIGGER_SHIFT    4u
+#define EDG_TRACE_CTRL_HOST_TRIGGER_MASK     0x00000010u
+#define EDG_TRACE_CTRL_RANGE_TRIGGER_SHIFT   5u
+#define EDG_TRACE_CTRL_RANGE_TRIGGER_MASK    0x00000020u
+#define EDG_TRACE_CTRL_WINDOW_TRIGGER_SHIFT  6u
+#define EDG_TRACE_CTRL_WINDOW_TRIGGER_MASK   0x00000040u
+#define EDG_TRACE_CTRL_RESET                 0x00000000u
+
+/* TRACE_STATUS */
+#define EDG_TRACE_STATUS_ARMED_SHIFT       0u
+#define EDG_TRACE_STATUS_ARMED_MASK        0x00000001u
+#define EDG_TRACE_STATUS_CAPTURING_SHIFT   1u
+#define EDG_TRACE_STATUS_CAPTURING_MASK    0x00000002u
+#define EDG_TRACE_STATUS_STOPPED_SHIFT     2u
+#define EDG_TRACE_STATUS_STOPPED_MASK      0x00000004u
+#define EDG_TRACE_STATUS_REFUSED_SHIFT     3u
+#define EDG_TRACE_STATUS_REFUSED_MASK      0x00000008u
+#define EDG_TRACE_STATUS_STOP_CAUSE_SHIFT  4u
+#define EDG_TRACE_STATUS_STOP_CAUSE_MASK   0x00000070u
+#define EDG_TRACE_STATUS_LOST_SHIFT        8u
+#define EDG_TRACE_STATUS_LOST_MASK         0x00000100u
+#define EDG_TRACE_STATUS_RESET             0x00000000u
+
+/* TRACE_HOST_MASK */
+#define EDG_TRACE_HOST_MASK_HOSTS_SHIFT    0u
+#define EDG_TRACE_HOST_MASK_HOSTS_MASK     0x000000FFu
+#define EDG_TRACE_HOST_MASK_RESET          0x00000000u
+
+/* TRACE_RANGE_BASE and TRACE_RANGE_LIMIT, pool line split in two words, limit inclusive */
+#define EDG_TRACE_RANGE_LO_SHIFT           0u
+#define EDG_TRACE_RANGE_LO_MASK            0xFFFFFFFFu
+#define EDG_TRACE_RANGE_HI_SHIFT           0u
+#define EDG_TRACE_RANGE_HI_MASK            0x0000000Fu
+#define EDG_TRACE_RANGE_RESET              0x00000000u
+
+/* TRACE_WINDOW_START and TRACE_WINDOW_END, time split in two words, end exclusive */
+#define EDG_TRACE_WINDOW_LO_SHIFT          0u
+#define EDG_TRACE_WINDOW_LO_MASK           0xFFFFFFFFu
+#define EDG_TRACE_WINDOW_HI_SHIFT          0u
+#define EDG_TRACE_WINDOW_HI_MASK           0x0000FFFFu
+#define EDG_TRACE_WINDOW_RESET             0x00000000u
+
+/* TRACE_RECORD_LIMIT, 0 means none */
+#define EDG_TRACE_RECORD_LIMIT_SHIFT       0u
+#define EDG_TRACE_RECORD_LIMIT_MASK        0xFFFFFFFFu
+#define EDG_TRACE_RECORD_LIMIT_RESET       0x00000000u
+
+/* TRACE_URGENT, reset depends on the build */
+#define EDG_TRACE_URGENT_LINES_SHIFT       0u
+#define EDG_TRACE_URGENT_LINES_MASK        0x00000FFFu
+#define EDG_TRACE_URGENT_RESET(records)    ((unsigned)(records) / 8u)
+
+/* LOG_WEIGHT */
+#define EDG_LOG_WEIGHT_SHIFT               0u
+#define EDG_LOG_WEIGHT_MASK                0x000000FFu
+#define EDG_LOG_WEIGHT_RESET               1u
+
+/* LOG_RESERVE, reset depends on the build */
+#define EDG_LOG_RESERVE_SHIFT              0u
+#define EDG_LOG_RESERVE_MASK               0x000001FFu
+#define EDG_LOG_RESERVE_RESET(trackers) \
+  (((unsigned)(trackers) * 11u / 64u) > 1u ? ((unsigned)(trackers) * 11u / 64u) : 1u)
+
+/* REPLAY_CTRL, both bits are write-only pulses */
+#define EDG_REPLAY_CTRL_START_SHIFT        0u
+#define EDG_REPLAY_CTRL_START_MASK         0x00000001u
+#define EDG_REPLAY_CTRL_ABORT_SHIFT        1u
+#define EDG_REPLAY_CTRL_ABORT_MASK         0x00000002u
+
+/* REPLAY_STATUS */
+#define EDG_REPLAY_STATUS_ACTIVE_SHIFT     0u
+#define EDG_REPLAY_STATUS_ACTIVE_MASK      0x00000001u
+#define EDG_REPLAY_STATUS_DIVERGED_SHIFT   1u
+#define EDG_REPLAY_STATUS_DIVERGED_MASK    0x00000002u
+#define EDG_REPLAY_STATUS_DONE_SHIFT       2u
+#define EDG_REPLAY_STATUS_DONE_MASK        0x00000004u
+#define EDG_REPLAY_STATUS_REFUSED_SHIFT    3u
+#define EDG_REPLAY_STATUS_REFUSED_MASK     0x00000008u
+#define EDG_REPLAY_STATUS_RESET            0x00000000u
+
+/* REPLAY_TIMEOUT, 0 disables */
+#define EDG_REPLAY_TIMEOUT_CYCLES_SHIFT    0u
+#define EDG_REPLAY_TIMEOUT_CYCLES_MASK     0x000FFFFFu
+#define EDG_REPLAY_TIMEOUT_RESET           0x00010000u
+
+/* REPLAY_DIV0 to REPLAY_DIV3, the divergence record in four words, DIV0 lowest */
+#define EDG_REPLAY_DIV_WORDS               4u
+#define EDG_REPLAY_DIV_RESET               0x00000000u
+
+/* channel TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED saturate at 2^32 - 1 */
+#define EDG_TRACE_COUNTER_MAX              0xFFFFFFFFu
+#define EDG_TRACE_COUNTER_RESET            0x00000000u
+
+/* channel REPLAY_LENGTH */
+#define EDG_REPLAY_LENGTH_SHIFT            0u
+#define EDG_REPLAY_LENGTH_MASK             0xFFFFFFFFu
+#define EDG_REPLAY_LENGTH_RESET            0x00000000u
+
+/* trace records, shifts and widths within the 128-bit record */
+#define EDG_RECORD_BITS                128u
+#define EDG_RECORD_WORDS               4u
+#define EDG_RECORDS_PER_LINE           4u
+#define EDG_TRACE_RING_LINES(records)  ((unsigned)(records) / EDG_RECORDS_PER_LINE)
+
+#define EDG_RECORD_TYPE_SHIFT          0u
+#define EDG_RECORD_TYPE_BITS           3u
+#define EDG_RECORD_CAUSE_SHIFT         3u
+#define EDG_RECORD_CAUSE_BITS          3u
+#define EDG_RECORD_HOST_SHIFT          6u
+#define EDG_RECORD_HOST_BITS           3u
+#define EDG_RECORD_OPCODE_SHIFT        9u
+#define EDG_RECORD_OPCODE_BITS         3u
+#define EDG_RECORD_TAG_SHIFT           12u
+#define EDG_RECORD_TAG_BITS            8u
+#define EDG_RECORD_LINE_SHIFT          20u
+#define EDG_RECORD_LINE_BITS           36u
+#define EDG_RECORD_LOST_SHIFT          20u
+#define EDG_RECORD_LOST_BITS           36u
+#define EDG_RECORD_SEQ_SHIFT           56u
+#define EDG_RECORD_SEQ_BITS            24u
+#define EDG_RECORD_TIME_SHIFT          80u
+#define EDG_RECORD_TIME_BITS           48u
+
+/* record types */
+#define EDG_RECORD_PAD                 0u
+#define EDG_RECORD_COMMIT              1u
+#define EDG_RECORD_GAP                 2u
+#define EDG_RECORD_START               3u
+#define EDG_RECORD_STOP                4u
+#define EDG_RECORD_DIVERGE             5u
+
+/* trigger causes, in a start record */
+#define EDG_TRIGGER_NONE               0u
+#define EDG_TRIGGER_HOST               1u
+#define EDG_TRIGGER_RANGE              2u
+#define EDG_TRIGGER_WINDOW             3u
+#define EDG_TRIGGER_IMMEDIATE          4u
+
+/* stop causes, in a stop record and TRACE_STATUS */
+#define EDG_STOP_NONE                  0u
+#define EDG_STOP_WINDOW                1u
+#define EDG_STOP_LIMIT                 2u
+#define EDG_STOP_COMMAND               3u
+#define EDG_STOP_REGION                4u
+
+/* divergence record, shifts and widths within its 128 bits */
+#define EDG_DIVERGE_TYPE_SHIFT             0u
+#define EDG_DIVERGE_TYPE_BITS              3u
+#define EDG_DIVERGE_CAUSE_SHIFT            3u
+#define EDG_DIVERGE_CAUSE_BITS             2u
+#define EDG_DIVERGE_CHANNEL_SHIFT          5u
+#define EDG_DIVERGE_CHANNEL_BITS           2u
+#define EDG_DIVERGE_HOST_SHIFT             7u
+#define EDG_DIVERGE_HOST_BITS              3u
+#define EDG_DIVERGE_EXPECTED_OPCODE_SHIFT  10u
+#define EDG_DIVERGE_EXPECTED_OPCODE_BITS   3u
+#define EDG_DIVERGE_OBSERVED_OPCODE_SHIFT  13u
+#define EDG_DIVERGE_OBSERVED_OPCODE_BITS   3u
+#define EDG_DIVERGE_OBSERVED_VALID_SHIFT   16u
+#define EDG_DIVERGE_OBSERVED_VALID_BITS    1u
+#define EDG_DIVERGE_SEQ_SHIFT              24u
+#define EDG_DIVERGE_SEQ_BITS               24u
+#define EDG_DIVERGE_EXPECTED_LINE_SHIFT    48u
+#define EDG_DIVERGE_EXPECTED_LINE_BITS     36u
+#define EDG_DIVERGE_OBSERVED_LINE_SHIFT    84u
+#define EDG_DIVERGE_OBSERVED_LINE_BITS     36u
+
+/* divergence causes */
+#define EDG_DIVERGE_MISMATCH               0u
+#define EDG_DIVERGE_TIMEOUT                1u
+#define EDG_DIVERGE_GAP                    2u
+#define EDG_DIVERGE_HOST                   3u
 
 /* host CTRL */
 #define EDG_HOST_CTRL_RESTART_SHIFT  0u

@@ -31,6 +31,19 @@ module edg_regs
     output extent_command_t                 regs_extent_command_o,
     output logic            [   TIME_W-1:0] regs_time_o,
 
+    // trace capture and replay
+    output trace_config_t                                   regs_trace_config_o,
+    output trace_command_t                                  regs_trace_command_o,
+    output logic            [   TIMEOUT_W-1:0]              regs_replay_timeout_o,
+    output logic            [NUM_CHANNELS-1:0][COUNT_W-1:0] regs_replay_length_o,
+    input  trace_status_t                                   trace_regs_status_i,
+    input  logic                                            trace_regs_stopped_i,
+    input  trace_counters_t [NUM_CHANNELS-1:0]              log_regs_counters_i,
+    input  replay_status_t                                  replay_regs_status_i,
+    input  divergence_t                                     replay_regs_divergence_i,
+    input  logic                                            replay_regs_diverged_i,
+    input  logic                                            replay_regs_done_i,
+
     // status and events
     input extent_state_t                     extent_regs_state_i,
     input logic                              extent_regs_done_i,
@@ -59,6 +72,12 @@ module edg_regs
   localparam logic [CREDIT_W-1:0] WRITE_CREDITS_RESET = CREDIT_W'(WRITE_SHARE);
   localparam logic [INFLIGHT_W-1:0] INFLIGHT_LIMIT_RESET = INFLIGHT_W'(112);
   localparam logic [TIMEOUT_W-1:0] RSP_TIMEOUT_RESET = TIMEOUT_W'(20'h1_0000);
+  localparam logic [WEIGHT_W-1:0] LOG_WEIGHT_RESET = WEIGHT_W'(1);
+  localparam int unsigned LOG_RESERVE_SHARE = TRACKERS * 11 / 64;
+  localparam logic [TRACKER_COUNT_W-1:0] LOG_RESERVE_RESET =
+      TRACKER_COUNT_W'((LOG_RESERVE_SHARE > 1) ? LOG_RESERVE_SHARE : 1);
+  localparam logic [URGENT_W-1:0] URGENT_RESET = URGENT_W'(LOG_RECORDS / 8);
+  localparam logic [TIMEOUT_W-1:0] REPLAY_TIMEOUT_RESET = TIMEOUT_W'(20'h1_0000);
 
   localparam host_config_t HOST_RESET = '{
       weight: WEIGHT_RESET,
@@ -71,6 +90,8 @@ module edg_regs
       read_credits: READ_CREDITS_RESET,
       write_credits: WRITE_CREDITS_RESET
   };
+
+  localparam trace_config_t TRACE_CONFIG_RESET = '{urgent: URGENT_RESET, default: '0};
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
     12'(LOG_RECORDS / 16), 3'd0, 9'(TRACKERS), 4'(NUM_CHANNELS), 4'(NUM_HOSTS)
@@ -119,42 +140,36 @@ module edg_regs
   assign aligned        = (apb_paddr_i[1:0] == 2'b00);
   assign global_block   = (apb_paddr_i[APB_ADDR_W-1:8] == '0);
   assign host_block     = (apb_paddr_i[APB_ADDR_W-1:10] == '0) && (apb_paddr_i[9:8] != 2'b00);
-  assign channel_block  = (apb_paddr_i[APB_ADDR_W-1:7] == REG_CHANNEL_BASE[APB_ADDR_W-1:7]);
+  assign channel_block  = (apb_paddr_i[APB_ADDR_W-1:8] == REG_CHANNEL_BASE[APB_ADDR_W-1:8]);
   assign host_number    = apb_paddr_i[9:6] - REG_HOST_BASE[9:6];
-  assign channel_number = apb_paddr_i[6:5];
+  assign channel_number = apb_paddr_i[7:6];
   assign global_offset  = apb_paddr_i[7:0];
   assign host_mapped    = host_block && (32'(host_number) < NUM_HOSTS);
   assign channel_mapped = channel_block && (32'(channel_number) < NUM_CHANNELS);
 
-  logic global_write;
-
-  assign global_write = write_access && aligned && global_block;
-
-  // shadowed global fields
-  logic [   INFLIGHT_W-1:0] inflight_limit_pending_q;
-  logic [    TIMEOUT_W-1:0] rsp_timeout_pending_q;
-  logic [POOL_EXTENT_W-1:0] trace_base_pending_q;
-  logic [   INFLIGHT_W-1:0] inflight_limit_q;
-  logic [    TIMEOUT_W-1:0] rsp_timeout_q;
-  logic [POOL_EXTENT_W-1:0] trace_base_q;
-  logic                     commit;
-
-  logic [   APB_DATA_W-1:0] inflight_limit_word;
-  logic [   APB_DATA_W-1:0] rsp_timeout_word;
-  logic [   APB_DATA_W-1:0] trace_base_word;
+  // writable global registers merge their current word with the strobed bytes
+  logic                  global_write;
+  logic [APB_DATA_W-1:0] global_read_data;
   // only the field bits of a merged word are stored
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [   APB_DATA_W-1:0] inflight_limit_merged;
-  logic [   APB_DATA_W-1:0] rsp_timeout_merged;
-  logic [   APB_DATA_W-1:0] trace_base_merged;
+  logic [APB_DATA_W-1:0] global_merged;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign inflight_limit_word = APB_DATA_W'(inflight_limit_pending_q);
-  assign rsp_timeout_word = APB_DATA_W'(rsp_timeout_pending_q);
-  assign trace_base_word = APB_DATA_W'(trace_base_pending_q);
-  assign inflight_limit_merged = merge(inflight_limit_word, apb_pwdata_i, write_mask);
-  assign rsp_timeout_merged = merge(rsp_timeout_word, apb_pwdata_i, write_mask);
-  assign trace_base_merged = merge(trace_base_word, apb_pwdata_i, write_mask);
+  assign global_write  = write_access && aligned && global_block;
+  assign global_merged = merge(global_read_data, apb_pwdata_i, write_mask);
+
+  // shadowed global fields
+  logic [     INFLIGHT_W-1:0] inflight_limit_pending_q;
+  logic [      TIMEOUT_W-1:0] rsp_timeout_pending_q;
+  logic [  POOL_EXTENT_W-1:0] trace_base_pending_q;
+  logic [       WEIGHT_W-1:0] log_weight_pending_q;
+  logic [TRACKER_COUNT_W-1:0] log_reserve_pending_q;
+  logic [     INFLIGHT_W-1:0] inflight_limit_q;
+  logic [      TIMEOUT_W-1:0] rsp_timeout_q;
+  logic [  POOL_EXTENT_W-1:0] trace_base_q;
+  logic [       WEIGHT_W-1:0] log_weight_q;
+  logic [TRACKER_COUNT_W-1:0] log_reserve_q;
+  logic                       commit;
 
   assign commit = global_write && (global_offset == REG_COMMIT[7:0])
                && apb_pstrb_i[0] && apb_pwdata_i[0];
@@ -162,19 +177,31 @@ module edg_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) inflight_limit_pending_q <= INFLIGHT_LIMIT_RESET;
     else if (global_write && (global_offset == REG_INFLIGHT_LIMIT[7:0]))
-      inflight_limit_pending_q <= inflight_limit_merged[INFLIGHT_W-1:0];
+      inflight_limit_pending_q <= global_merged[INFLIGHT_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rsp_timeout_pending_q <= RSP_TIMEOUT_RESET;
     else if (global_write && (global_offset == REG_RSP_TIMEOUT[7:0]))
-      rsp_timeout_pending_q <= rsp_timeout_merged[TIMEOUT_W-1:0];
+      rsp_timeout_pending_q <= global_merged[TIMEOUT_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) trace_base_pending_q <= '0;
     else if (global_write && (global_offset == REG_TRACE_BASE[7:0]))
-      trace_base_pending_q <= trace_base_merged[POOL_EXTENT_W-1:0];
+      trace_base_pending_q <= global_merged[POOL_EXTENT_W-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_weight_pending_q <= LOG_WEIGHT_RESET;
+    else if (global_write && (global_offset == REG_LOG_WEIGHT[7:0]))
+      log_weight_pending_q <= global_merged[WEIGHT_W-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_reserve_pending_q <= LOG_RESERVE_RESET;
+    else if (global_write && (global_offset == REG_LOG_RESERVE[7:0]))
+      log_reserve_pending_q <= global_merged[TRACKER_COUNT_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,12 +209,46 @@ module edg_regs
       inflight_limit_q <= INFLIGHT_LIMIT_RESET;
       rsp_timeout_q    <= RSP_TIMEOUT_RESET;
       trace_base_q     <= '0;
+      log_weight_q     <= LOG_WEIGHT_RESET;
+      log_reserve_q    <= LOG_RESERVE_RESET;
     end else if (commit) begin
       inflight_limit_q <= inflight_limit_pending_q;
       rsp_timeout_q    <= rsp_timeout_pending_q;
       trace_base_q     <= trace_base_pending_q;
+      log_weight_q     <= log_weight_pending_q;
+      log_reserve_q    <= log_reserve_pending_q;
     end
   end
+
+  // trace capture and replay
+  logic [APB_DATA_W-1:0] trace_read_data;
+  logic                  trace_read_mapped;
+  logic [     IRQ_W-1:0] trace_irq_set;
+
+  edg_regs_trace #(
+      .NUM_HOSTS           (NUM_HOSTS),
+      .RESET_CONFIG        (TRACE_CONFIG_RESET),
+      .RESET_REPLAY_TIMEOUT(REPLAY_TIMEOUT_RESET)
+  ) u_trace (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_i          (global_write),
+      .offset_i         (global_offset),
+      .write_data_i     (apb_pwdata_i),
+      .write_mask_i     (write_mask),
+      .read_data_o      (trace_read_data),
+      .read_mapped_o    (trace_read_mapped),
+      .config_o         (regs_trace_config_o),
+      .command_o        (regs_trace_command_o),
+      .replay_timeout_o (regs_replay_timeout_o),
+      .trace_status_i   (trace_regs_status_i),
+      .trace_stopped_i  (trace_regs_stopped_i),
+      .replay_status_i  (replay_regs_status_i),
+      .divergence_i     (replay_regs_divergence_i),
+      .replay_diverged_i(replay_regs_diverged_i),
+      .replay_done_i    (replay_regs_done_i),
+      .irq_set_o        (trace_irq_set)
+  );
 
   // time base
   logic [   TIME_W-1:0] time_q;
@@ -249,26 +310,14 @@ module edg_regs
   logic            [ POOL_EXTENT_W-1:0] ext_pool_extent_q;
   logic                                 ext_read_q;
   logic                                 ext_write_q;
-  logic            [    APB_DATA_W-1:0] ext_owners_word;
-  logic            [    APB_DATA_W-1:0] ext_entry_word;
-  // only the field bits of a merged word are stored
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [    APB_DATA_W-1:0] ext_owners_merged;
-  logic            [    APB_DATA_W-1:0] ext_entry_merged;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 ext_command_write;
   logic                                 command_valid_q;
   extent_command_t                      command_q;
 
-  assign ext_owners_word   = APB_DATA_W'(ext_owners_q);
-  assign ext_entry_word    = {2'd0, ext_write_q, ext_read_q, ext_pool_extent_q, 4'd0, ext_index_q};
-  assign ext_owners_merged = merge(ext_owners_word, apb_pwdata_i, write_mask);
-  assign ext_entry_merged  = merge(ext_entry_word, apb_pwdata_i, write_mask);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ext_owners_q <= '0;
     else if (global_write && (global_offset == REG_EXT_OWNERS[7:0]))
-      ext_owners_q <= ext_owners_merged[NUM_HOSTS-1:0];
+      ext_owners_q <= global_merged[NUM_HOSTS-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -278,10 +327,10 @@ module edg_regs
       ext_read_q        <= 1'b0;
       ext_write_q       <= 1'b0;
     end else if (global_write && (global_offset == REG_EXT_ENTRY[7:0])) begin
-      ext_index_q       <= ext_entry_merged[EXTENT_INDEX_W-1:0];
-      ext_pool_extent_q <= ext_entry_merged[16+POOL_EXTENT_W-1:16];
-      ext_read_q        <= ext_entry_merged[28];
-      ext_write_q       <= ext_entry_merged[29];
+      ext_index_q       <= global_merged[EXTENT_INDEX_W-1:0];
+      ext_pool_extent_q <= global_merged[16+POOL_EXTENT_W-1:16];
+      ext_read_q        <= global_merged[28];
+      ext_write_q       <= global_merged[29];
     end
   end
 
@@ -364,6 +413,8 @@ module edg_regs
     regs_config_o.inflight_limit = inflight_limit_q;
     regs_config_o.rsp_timeout    = rsp_timeout_q;
     regs_config_o.trace_base     = trace_base_q;
+    regs_config_o.log_weight     = log_weight_q;
+    regs_config_o.log_reserve    = log_reserve_q;
   end
 
   // channels
@@ -371,13 +422,23 @@ module edg_regs
   logic [NUM_CHANNELS-1:0]                 channel_read_mapped;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+    logic channel_write;
+
+    assign channel_write = write_access && aligned && channel_mapped
+                        && (channel_number == CHANNEL_ID_W'(c));
+
     edg_regs_channel u_channel (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .offset_i     (apb_paddr_i[4:0]),
-        .read_data_o  (channel_read_data[c]),
-        .read_mapped_o(channel_read_mapped[c]),
-        .event_i      (tracker_regs_event_i[c])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .write_i        (channel_write),
+        .offset_i       (apb_paddr_i[5:0]),
+        .write_data_i   (apb_pwdata_i),
+        .write_mask_i   (write_mask),
+        .read_data_o    (channel_read_data[c]),
+        .read_mapped_o  (channel_read_mapped[c]),
+        .replay_length_o(regs_replay_length_o[c]),
+        .event_i        (tracker_regs_event_i[c]),
+        .counters_i     (log_regs_counters_i[c])
     );
   end
 
@@ -409,7 +470,7 @@ module edg_regs
   end
 
   always_comb begin
-    irq_set                  = '0;
+    irq_set                  = trace_irq_set;
     irq_set[IRQ_EXTENT_DONE] = extent_regs_done_i;
     irq_set[IRQ_HOST_FATAL]  = |(fatal_hosts & ~fatal_seen_q);
     irq_set[IRQ_INIT_DONE]   = extent_init_done_i && !init_seen_q;
@@ -430,7 +491,7 @@ module edg_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) irq_enable_q <= '0;
     else if (global_write && (global_offset == REG_IRQ_ENABLE[7:0]))
-      irq_enable_q <= merge(APB_DATA_W'(irq_enable_q), apb_pwdata_i, write_mask) [IRQ_W-1:0];
+      irq_enable_q <= global_merged[IRQ_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -440,34 +501,41 @@ module edg_regs
 
   assign pool_irq_o = irq_q;
 
-  // global read
-  logic [APB_DATA_W-1:0] global_read_data;
+  // global read, where the trace block answers every offset not decoded here
+  logic [APB_DATA_W-1:0] ext_entry_word;
+  logic [APB_DATA_W-1:0] ext_status_word;
   logic                  global_read_mapped;
+
+  assign ext_entry_word = {2'd0, ext_write_q, ext_read_q, ext_pool_extent_q, 4'd0, ext_index_q};
+  assign ext_status_word = {25'd0, extent_state.status, 2'd0, extent_state.done, extent_state.busy};
 
   always_comb begin
     global_read_data   = '0;
     global_read_mapped = 1'b1;
     unique case (global_offset)
-      REG_ID[7:0]:             global_read_data = ID_VALUE;
-      REG_BUILD[7:0]:          global_read_data = BUILD_VALUE;
-      REG_COMMIT[7:0]:         global_read_data = '0;
+      REG_ID[7:0]: global_read_data = ID_VALUE;
+      REG_BUILD[7:0]: global_read_data = BUILD_VALUE;
+      REG_COMMIT[7:0]: global_read_data = '0;
       REG_STATUS[7:0]: begin
         global_read_data = {16'd0, MAX_HOSTS'(fatal_hosts), 6'd0, extent_busy, extent_init_done_i};
       end
-      REG_IRQ_STATUS[7:0]:     global_read_data = APB_DATA_W'(irq_status_q);
-      REG_IRQ_ENABLE[7:0]:     global_read_data = APB_DATA_W'(irq_enable_q);
-      REG_INFLIGHT_LIMIT[7:0]: global_read_data = inflight_limit_word;
-      REG_RSP_TIMEOUT[7:0]:    global_read_data = rsp_timeout_word;
-      REG_TRACE_BASE[7:0]:     global_read_data = trace_base_word;
-      REG_TIME_LO[7:0]:        global_read_data = time_q[APB_DATA_W-1:0];
-      REG_TIME_HI[7:0]:        global_read_data = APB_DATA_W'(time_hi_latched_q);
-      REG_EXT_OWNERS[7:0]:     global_read_data = ext_owners_word;
-      REG_EXT_ENTRY[7:0]:      global_read_data = ext_entry_word;
-      REG_EXT_CMD[7:0]:        global_read_data = '0;
-      REG_EXT_STATUS[7:0]: begin
-        global_read_data = {25'd0, extent_state.status, 2'd0, extent_state.done, extent_state.busy};
+      REG_IRQ_STATUS[7:0]: global_read_data = APB_DATA_W'(irq_status_q);
+      REG_IRQ_ENABLE[7:0]: global_read_data = APB_DATA_W'(irq_enable_q);
+      REG_INFLIGHT_LIMIT[7:0]: global_read_data = APB_DATA_W'(inflight_limit_pending_q);
+      REG_RSP_TIMEOUT[7:0]: global_read_data = APB_DATA_W'(rsp_timeout_pending_q);
+      REG_TRACE_BASE[7:0]: global_read_data = APB_DATA_W'(trace_base_pending_q);
+      REG_TIME_LO[7:0]: global_read_data = time_q[APB_DATA_W-1:0];
+      REG_TIME_HI[7:0]: global_read_data = APB_DATA_W'(time_hi_latched_q);
+      REG_EXT_OWNERS[7:0]: global_read_data = APB_DATA_W'(ext_owners_q);
+      REG_EXT_ENTRY[7:0]: global_read_data = ext_entry_word;
+      REG_EXT_CMD[7:0]: global_read_data = '0;
+      REG_EXT_STATUS[7:0]: global_read_data = ext_status_word;
+      REG_LOG_WEIGHT[7:0]: global_read_data = APB_DATA_W'(log_weight_pending_q);
+      REG_LOG_RESERVE[7:0]: global_read_data = APB_DATA_W'(log_reserve_pending_q);
+      default: begin
+        global_read_data   = trace_read_data;
+        global_read_mapped = trace_read_mapped;
       end
-      default:                 global_read_mapped = 1'b0;
     endcase
   end
 

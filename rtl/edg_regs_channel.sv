@@ -1,59 +1,83 @@
 module edg_regs_channel
   import edg_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic           [           4:0] offset_i,
-    output logic           [APB_DATA_W-1:0] read_data_o,
-    output logic                            read_mapped_o,
-    input  channel_event_t                  event_i
+    input logic clk,
+    input logic rst_n,
+
+    // register access inside the channel block
+    input  logic                  write_i,
+    input  logic [           5:0] offset_i,
+    input  logic [APB_DATA_W-1:0] write_data_i,
+    input  logic [APB_DATA_W-1:0] write_mask_i,
+    output logic [APB_DATA_W-1:0] read_data_o,
+    output logic                  read_mapped_o,
+
+    // replay length and events
+    output logic            [COUNT_W-1:0] replay_length_o,
+    input  channel_event_t                event_i,
+    input  trace_counters_t               counters_i
 );
 
-  localparam logic [APB_DATA_W-1:0] COUNT_ONE = APB_DATA_W'(1);
-
-  logic [APB_DATA_W-1:0] grant_count_q;
-  logic [APB_DATA_W-1:0] read_count_q;
-  logic [APB_DATA_W-1:0] write_count_q;
-  logic [APB_DATA_W-1:0] mem_error_count_q;
-  logic [APB_DATA_W-1:0] poison_count_q;
+  localparam int unsigned EVENT_COUNTERS = 5;
+  localparam int unsigned COUNT_GRANTS = 0;
+  localparam int unsigned COUNT_READS = 1;
+  localparam int unsigned COUNT_WRITES = 2;
+  localparam int unsigned COUNT_MEM_ERRORS = 3;
+  localparam int unsigned COUNT_POISON = 4;
 
   // counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) grant_count_q <= '0;
-    else if (event_i.grant) grant_count_q <= grant_count_q + COUNT_ONE;
+  logic [EVENT_COUNTERS-1:0]                 count_enable;
+  logic [EVENT_COUNTERS-1:0][APB_DATA_W-1:0] count;
+
+  assign count_enable[COUNT_GRANTS]     = event_i.grant;
+  assign count_enable[COUNT_READS]      = event_i.read_beat;
+  assign count_enable[COUNT_WRITES]     = event_i.write_beat;
+  assign count_enable[COUNT_MEM_ERRORS] = event_i.mem_error;
+  assign count_enable[COUNT_POISON]     = event_i.poison;
+
+  for (genvar i = 0; i < EVENT_COUNTERS; i++) begin : g_counter
+    edg_counter #(
+        .WIDTH      (APB_DATA_W),
+        .INCREMENT_W(1),
+        .SATURATE   (1'b0)
+    ) u_counter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .enable_i   (count_enable[i]),
+        .increment_i(1'b1),
+        .count_o    (count[i])
+    );
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_count_q <= '0;
-    else if (event_i.read_beat) read_count_q <= read_count_q + COUNT_ONE;
-  end
+  // replay length
+  logic [COUNT_W-1:0] replay_length_q;
+  logic               replay_length_write;
+
+  assign replay_length_write = write_i && (offset_i == CREG_REPLAY_LENGTH[5:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_count_q <= '0;
-    else if (event_i.write_beat) write_count_q <= write_count_q + COUNT_ONE;
+    if (!rst_n) replay_length_q <= '0;
+    else if (replay_length_write)
+      replay_length_q <= (replay_length_q & ~write_mask_i) | (write_data_i & write_mask_i);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mem_error_count_q <= '0;
-    else if (event_i.mem_error) mem_error_count_q <= mem_error_count_q + COUNT_ONE;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) poison_count_q <= '0;
-    else if (event_i.poison) poison_count_q <= poison_count_q + COUNT_ONE;
-  end
+  assign replay_length_o = replay_length_q;
 
   // read
   always_comb begin
     read_data_o   = '0;
     read_mapped_o = 1'b1;
     unique case (offset_i)
-      CREG_GRANTS[4:0]:     read_data_o = grant_count_q;
-      CREG_READS[4:0]:      read_data_o = read_count_q;
-      CREG_WRITES[4:0]:     read_data_o = write_count_q;
-      CREG_MEM_ERRORS[4:0]: read_data_o = mem_error_count_q;
-      CREG_POISON[4:0]:     read_data_o = poison_count_q;
-      default:              read_mapped_o = 1'b0;
+      CREG_GRANTS[5:0]:        read_data_o = count[COUNT_GRANTS];
+      CREG_READS[5:0]:         read_data_o = count[COUNT_READS];
+      CREG_WRITES[5:0]:        read_data_o = count[COUNT_WRITES];
+      CREG_MEM_ERRORS[5:0]:    read_data_o = count[COUNT_MEM_ERRORS];
+      CREG_POISON[5:0]:        read_data_o = count[COUNT_POISON];
+      CREG_TRACE_RECORDS[5:0]: read_data_o = counters_i.records;
+      CREG_TRACE_DROPPED[5:0]: read_data_o = counters_i.dropped;
+      CREG_REPLAY_LENGTH[5:0]: read_data_o = replay_length_q;
+      CREG_TRACE_SPILLED[5:0]: read_data_o = counters_i.spilled;
+      default:                 read_mapped_o = 1'b0;
     endcase
   end
 

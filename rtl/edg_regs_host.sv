@@ -29,8 +29,6 @@ module edg_regs_host
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam logic [APB_DATA_W-1:0] COUNT_ONE = APB_DATA_W'(1);
-
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
                                                   input logic [APB_DATA_W-1:0] new_value,
                                                   input logic [APB_DATA_W-1:0] mask);
@@ -179,24 +177,45 @@ module edg_regs_host
   end
 
   // counters
-  logic [APB_DATA_W-1:0] request_count_q;
-  logic [APB_DATA_W-1:0] response_count_q;
-  logic [APB_DATA_W-1:0] error_count_q;
+  logic [APB_DATA_W-1:0] request_count;
+  logic [APB_DATA_W-1:0] response_count;
+  logic [APB_DATA_W-1:0] error_count;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) request_count_q <= '0;
-    else if (request_i) request_count_q <= request_count_q + COUNT_ONE;
-  end
+  edg_counter #(
+      .WIDTH      (APB_DATA_W),
+      .INCREMENT_W(1),
+      .SATURATE   (1'b0)
+  ) u_request_counter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable_i   (request_i),
+      .increment_i(1'b1),
+      .count_o    (request_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) response_count_q <= '0;
-    else if (event_i.response) response_count_q <= response_count_q + COUNT_ONE;
-  end
+  edg_counter #(
+      .WIDTH      (APB_DATA_W),
+      .INCREMENT_W(1),
+      .SATURATE   (1'b0)
+  ) u_response_counter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable_i   (event_i.response),
+      .increment_i(1'b1),
+      .count_o    (response_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) error_count_q <= '0;
-    else if (event_i.error) error_count_q <= error_count_q + COUNT_ONE;
-  end
+  edg_counter #(
+      .WIDTH      (APB_DATA_W),
+      .INCREMENT_W(1),
+      .SATURATE   (1'b0)
+  ) u_error_counter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable_i   (event_i.error),
+      .increment_i(1'b1),
+      .count_o    (error_count)
+  );
 
   // read
   always_comb begin
@@ -216,9 +235,9 @@ module edg_regs_host
         };
       end
       HREG_ERR_LOG[5:0]:   read_data_o = {16'd0, error_tag_q, 4'd0, error_code_q, error_valid_q};
-      HREG_REQ_COUNT[5:0]: read_data_o = request_count_q;
-      HREG_RSP_COUNT[5:0]: read_data_o = response_count_q;
-      HREG_ERR_COUNT[5:0]: read_data_o = error_count_q;
+      HREG_REQ_COUNT[5:0]: read_data_o = request_count;
+      HREG_RSP_COUNT[5:0]: read_data_o = response_count;
+      HREG_ERR_COUNT[5:0]: read_data_o = error_count;
       default: begin
         read_mapped_o = min_rate_offset;
         read_data_o   = min_rate_offset ? min_rate_word : '0;

@@ -1,23 +1,33 @@
 module edg_regs_sva
   import edg_pkg::*;
-(
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     apb_psel_i,
-    input logic                     apb_penable_i,
-    input logic                     apb_pwrite_i,
-    input logic    [APB_ADDR_W-1:0] apb_paddr_i,
-    input logic    [APB_DATA_W-1:0] apb_pwdata_i,
-    input logic    [APB_DATA_W-1:0] apb_prdata_o,
-    input logic                     apb_pready_o,
-    input logic                     apb_pslverr_o,
-    input logic                     ready_q,
-    input logic                     commit,
-    input config_t                  regs_config_o,
-    input logic                     regs_extent_command_valid_o,
-    input logic    [     IRQ_W-1:0] irq_status_q,
-    input logic    [     IRQ_W-1:0] irq_enable_q,
-    input logic                     pool_irq_o
+#(
+    parameter int unsigned NUM_CHANNELS = 4
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           apb_psel_i,
+    input logic                                           apb_penable_i,
+    input logic                                           apb_pwrite_i,
+    input logic           [  APB_ADDR_W-1:0]              apb_paddr_i,
+    input logic           [  APB_DATA_W-1:0]              apb_pwdata_i,
+    input logic           [APB_DATA_W/8-1:0]              apb_pstrb_i,
+    input logic           [  APB_DATA_W-1:0]              apb_prdata_o,
+    input logic                                           apb_pready_o,
+    input logic                                           apb_pslverr_o,
+    input logic                                           ready_q,
+    input logic                                           write_access,
+    input logic                                           commit,
+    input config_t                                        regs_config_o,
+    input logic                                           regs_extent_command_valid_o,
+    input trace_config_t                                  regs_trace_config_o,
+    input trace_command_t                                 regs_trace_command_o,
+    input logic           [   TIMEOUT_W-1:0]              regs_replay_timeout_o,
+    input logic           [NUM_CHANNELS-1:0][COUNT_W-1:0] regs_replay_length_o,
+    input logic           [       IRQ_W-1:0]              irq_status_q,
+    input logic           [       IRQ_W-1:0]              irq_enable_q,
+    input logic           [       IRQ_W-1:0]              irq_set,
+    input logic           [       IRQ_W-1:0]              irq_clear,
+    input logic                                           pool_irq_o
 );
 
   default clocking @(posedge clk);
@@ -37,7 +47,8 @@ module edg_regs_sva
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) reset_edges_seen && !rst_n && $past(
       !rst_n
-  ) |-> !apb_pready_o && !pool_irq_o && !regs_extent_command_valid_o);
+  ) |-> !apb_pready_o && !pool_irq_o && !regs_extent_command_valid_o &&
+      (regs_trace_command_o == '0));
   /* verilator lint_on SYNCASYNCNET */
 
   // requester side of the handshake
@@ -68,15 +79,43 @@ module edg_regs_sva
   a_config_on_commit :
   assert property ($changed(regs_config_o) |-> $past(commit));
 
-  // commands and interrupt
+  // trace fields and replay settings move only on a register write
+  a_trace_config_on_write :
+  assert property ($changed(regs_trace_config_o) |-> $past(write_access));
+  a_replay_timeout_on_write :
+  assert property ($changed(regs_replay_timeout_o) |-> $past(write_access));
+  a_replay_length_on_write :
+  assert property ($changed(regs_replay_length_o) |-> $past(write_access));
+
+  // commands pulse one cycle after a write with its low byte strobed
   a_command_pulse :
   assert property (regs_extent_command_valid_o |=> !regs_extent_command_valid_o);
+  a_trace_command_pulse :
+  assert property (regs_trace_command_o != '0 |=> regs_trace_command_o == '0);
+  a_trace_command_after_write :
+  assert property (regs_trace_command_o != '0 |-> $past(write_access && apb_pstrb_i[0]));
+
+  // interrupt status moves only on its events and its clearing writes
+  a_irq_set_by_event :
+  assert property ($past(rst_n) |-> (irq_status_q & ~$past(irq_status_q) & ~$past(irq_set)) == '0);
+  a_irq_cleared_by_write :
+  assert property ($past(
+      rst_n
+  ) |-> ($past(
+      irq_status_q
+  ) & ~irq_status_q & ~$past(
+      irq_clear
+  )) == '0);
+  a_irq_event_wins :
+  assert property ($past(rst_n) |-> ($past(irq_set) & ~irq_status_q) == '0);
   a_irq_follows_status :
   assert property ($past(rst_n) |-> pool_irq_o == $past(|(irq_status_q & irq_enable_q)));
 
 endmodule
 
-bind edg_regs edg_regs_sva u_regs_sva (
+bind edg_regs edg_regs_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_regs_sva (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .apb_psel_i                 (apb_psel_i),
@@ -84,14 +123,22 @@ bind edg_regs edg_regs_sva u_regs_sva (
     .apb_pwrite_i               (apb_pwrite_i),
     .apb_paddr_i                (apb_paddr_i),
     .apb_pwdata_i               (apb_pwdata_i),
+    .apb_pstrb_i                (apb_pstrb_i),
     .apb_prdata_o               (apb_prdata_o),
     .apb_pready_o               (apb_pready_o),
     .apb_pslverr_o              (apb_pslverr_o),
     .ready_q                    (ready_q),
+    .write_access               (write_access),
     .commit                     (commit),
     .regs_config_o              (regs_config_o),
     .regs_extent_command_valid_o(regs_extent_command_valid_o),
+    .regs_trace_config_o        (regs_trace_config_o),
+    .regs_trace_command_o       (regs_trace_command_o),
+    .regs_replay_timeout_o      (regs_replay_timeout_o),
+    .regs_replay_length_o       (regs_replay_length_o),
     .irq_status_q               (irq_status_q),
     .irq_enable_q               (irq_enable_q),
+    .irq_set                    (irq_set),
+    .irq_clear                  (irq_clear),
     .pool_irq_o                 (pool_irq_o)
 );
