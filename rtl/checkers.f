@@ -6,3 +6,7 @@ rtl/checkers/edg_qos_sva.sv
 rtl/checkers/edg_regs_sva.sv
 rtl/checkers/edg_response_sva.sv
 rtl/checkers/edg_tracker_sva.sv
+rtl/checkers/edg_replay_sequencer_sva.sv
+rtl/checkers/edg_trace_control_sva.sv
+rtl/checkers/edg_trace_logger_sva.sv
+rtl/checkers/edg_replay_control_sva.sv

@@ -4,8 +4,10 @@ rtl/common/edg_rr_arbiter.sv
 rtl/common/edg_ram_1rw.sv
 rtl/common/edg_ram_1r1w.sv
 rtl/common/edg_reset_sync.sv
+rtl/edg_counter.sv
 rtl/edg_regs_host.sv
 rtl/edg_regs_channel.sv
+rtl/edg_regs_trace.sv
 rtl/edg_regs.sv
 rtl/edg_extent_table.sv
 rtl/edg_ingress_bank.sv
@@ -13,6 +15,8 @@ rtl/edg_ingress_queue.sv
 rtl/edg_ingress.sv
 rtl/edg_qos_bucket.sv
 rtl/edg_qos.sv
+rtl/edg_arbiter_inflight.sv
+rtl/edg_arbiter_capture.sv
 rtl/edg_arbiter_dwrr.sv
 rtl/edg_arbiter.sv
 rtl/edg_hazard_list.sv
@@ -25,4 +29,12 @@ rtl/edg_tracker_ready.sv
 rtl/edg_tracker.sv
 rtl/edg_response_host.sv
 rtl/edg_response.sv
+rtl/edg_trace_control.sv
+rtl/edg_replay_control.sv
+rtl/edg_trace_pack.sv
+rtl/edg_trace_ring.sv
+rtl/edg_trace_spill.sv
+rtl/edg_trace_logger.sv
+rtl/edg_replay_unpack.sv
+rtl/edg_replay_sequencer.sv
 rtl/edg_top.sv

@@ -43,6 +43,10 @@ module edg_ingress
     output queue_head_t [NUM_CHANNELS-1:0] ingress_arbiter_head_o,
     input  logic        [NUM_CHANNELS-1:0] arbiter_ingress_pop_i,
 
+    // capture triggers, evaluated at decode
+    input  trace_arm_t     trace_ingress_arm_i,
+    output trace_trigger_t ingress_trace_trigger_o,
+
     // write-data banks, one reader each
     input  wdata_read_t [NUM_CHANNELS-1:0] tracker_ingress_wdata_read_i,
     output wdata_t      [NUM_CHANNELS-1:0] ingress_tracker_wdata_o,
@@ -183,6 +187,22 @@ module edg_ingress
   logic          [                POOL_LINE_W-1:0]                  pool_line_i3;
   decode_t                                                          decode_i3;
   logic          [               CHANNEL_ID_W-1:0]                  channel_i3;
+
+  // capture triggers
+  logic                                                             skid_armed_q;
+  logic                                                             armed_i2_q;
+  logic                                                             armed_i3_q;
+  logic                                                             skidded_i2_q;
+  logic                                                             skidded_i3_q;
+  logic                                                             trigger_ok_i3;
+  logic                                                             trigger_host_i3;
+  logic                                                             trigger_range_i3;
+  logic                                                             trigger_wait_host_q;
+  logic                                                             trigger_wait_range_q;
+  logic          [                     TIME_W-1:0]                  trigger_wait_arrival_q;
+  logic                                                             trigger_host_q;
+  logic                                                             trigger_range_q;
+  logic          [                     TIME_W-1:0]                  trigger_arrival_q;
 
   // enqueue, I4
   logic                                                             request_valid_i4_q;
@@ -423,6 +443,70 @@ module edg_ingress
   assign decode_i3.header.arrival = request_i3_q.arrival;
   assign decode_i3.header.slot    = '0;
   assign decode_i3.header.epoch   = extent_ingress_result_i.epoch;
+
+  // Capture triggers. A request takes the arm with it at I1 and loses it in any cycle the arm is
+  // low, so a request taken under one arm never triggers the next. The trigger leaves four
+  // cycles after I1 whether or not the request waited in the skid, which lets the capture
+  // control take the first cycle with a trigger as the earliest cut.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_armed_q <= 1'b0;
+      armed_i2_q   <= 1'b0;
+      armed_i3_q   <= 1'b0;
+      skidded_i2_q <= 1'b0;
+      skidded_i3_q <= 1'b0;
+    end else begin
+      skid_armed_q <= trace_ingress_arm_i.armed && (skid_data_load || skid_armed_q);
+      armed_i2_q   <= trace_ingress_arm_i.armed && (!skid_valid_q || skid_armed_q);
+      armed_i3_q   <= trace_ingress_arm_i.armed && armed_i2_q;
+      skidded_i2_q <= skid_valid_q;
+      skidded_i3_q <= skidded_i2_q;
+    end
+  end
+
+  // host and range match at decode
+  assign trigger_ok_i3 = request_valid_i3_q && armed_i3_q && trace_ingress_arm_i.armed &&
+      (decode_i3.error == ERR_NONE);
+  assign trigger_host_i3 = trigger_ok_i3 && trace_ingress_arm_i.host_trigger &&
+      trace_ingress_arm_i.host_mask[HOST_ID];
+  assign trigger_range_i3 = trigger_ok_i3 && trace_ingress_arm_i.range_trigger &&
+      (pool_line_i3 >= trace_ingress_arm_i.range_base) &&
+      (pool_line_i3 <= trace_ingress_arm_i.range_limit);
+
+  // a request that skipped the skid waits one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_wait_host_q  <= 1'b0;
+      trigger_wait_range_q <= 1'b0;
+      trigger_host_q       <= 1'b0;
+      trigger_range_q      <= 1'b0;
+    end else begin
+      trigger_wait_host_q <= trigger_host_i3 && !skidded_i3_q;
+      trigger_wait_range_q <= trigger_range_i3 && !skidded_i3_q;
+      trigger_host_q       <= (trigger_host_i3 && skidded_i3_q) ||
+          (trigger_wait_host_q && trace_ingress_arm_i.armed);
+      trigger_range_q      <= (trigger_range_i3 && skidded_i3_q) ||
+          (trigger_wait_range_q && trace_ingress_arm_i.armed);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((trigger_host_i3 || trigger_range_i3) && !skidded_i3_q) begin
+      trigger_wait_arrival_q <= request_i3_q.arrival;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((trigger_host_i3 || trigger_range_i3) && skidded_i3_q) begin
+      trigger_arrival_q <= request_i3_q.arrival;
+    end else if (trigger_wait_host_q || trigger_wait_range_q) begin
+      trigger_arrival_q <= trigger_wait_arrival_q;
+    end
+  end
+
+  assign ingress_trace_trigger_o.host    = trigger_host_q;
+  assign ingress_trace_trigger_o.range   = trigger_range_q;
+  assign ingress_trace_trigger_o.arrival = trigger_arrival_q;
 
   always_ff @(posedge clk) begin
     if (request_valid_i3_q) begin

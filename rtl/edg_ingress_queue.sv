@@ -29,6 +29,7 @@ module edg_ingress_queue
   logic    [       CREDIT_W-1:0] queued_reads_q;
   logic                          push_read;
   logic                          pop_read;
+  logic    [    POOL_LINE_W-1:0] second_line;
 
   // the head sits in its own register so a pop shows the next header one cycle later
   assign head_load      = !head_valid_q || pop_i;
@@ -71,6 +72,9 @@ module edg_ingress_queue
   assign head_o.valid = head_valid_q;
   // a push in this cycle is a second entry, so a pop now leaves a head behind
   assign head_o.more = head_valid_q && ((storage_count != '0) || push_i);
+  // the entry behind the head is the storage head, or the push when the storage is empty
+  assign second_line = storage_empty ? push_header_i.line : storage_head.line;
+  assign head_o.next_same_line = head_o.more && (second_line == head_q.line);
   assign head_o.header = head_q;
 
   // queued reads for the credit rule

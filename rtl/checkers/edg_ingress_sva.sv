@@ -57,7 +57,14 @@ module edg_ingress_sva
     input wdata_read_t [  NUM_CHANNELS-1:0]                  tracker_ingress_wdata_read_i,
     input logic        [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] slots_used,
     input logic        [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] queued_reads,
-    input logic                                              error_full
+    input logic                                              error_full,
+
+    // capture triggers
+    input logic           [TIME_W-1:0] regs_ingress_time_i,
+    input trace_arm_t                  trace_ingress_arm_i,
+    input trace_trigger_t              ingress_trace_trigger_o,
+    input logic                        armed_i3_q,
+    input logic           [TIME_W-1:0] arrival_i3
 );
 
   localparam int unsigned COUNT_W = $clog2(HEADER_DEPTH + 1);
@@ -163,6 +170,47 @@ module edg_ingress_sva
       ingress_extent_lookup_o.index, 2
   ));
 
+  // The time base has counted up without a write for the last four cycles, so a difference
+  // against an arrival timestamp is a number of cycles.
+  logic [2:0] time_steps_q;
+  logic       time_steady;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_steps_q <= '0;
+    end else if (regs_ingress_time_i != $past(regs_ingress_time_i) + 1'b1) begin
+      time_steps_q <= '0;
+    end else if (time_steps_q != 3'd4) begin
+      time_steps_q <= time_steps_q + 1'b1;
+    end
+  end
+
+  assign time_steady = (time_steps_q == 3'd4);
+
+  // While armed a request waits at most one cycle in the skid, so it is decoded two or three
+  // cycles after I1. The trigger alignment and the arbiter's cut hold rely on this bound.
+  a_armed_skid_one_cycle :
+  assert property (trace_ingress_arm_i.armed && skid_valid_q |-> !extent_ingress_stall_i);
+  a_armed_decode_delay :
+  assert property (time_steady && request_valid_i3_q && armed_i3_q |->
+      (regs_ingress_time_i - arrival_i3 == TIME_W'(2) ||
+      regs_ingress_time_i - arrival_i3 == TIME_W'(3)));
+
+  // a trigger leaves four cycles after I1, under an arm held since then
+  a_trigger_in_step :
+  assert property (time_steady && (ingress_trace_trigger_o.host || ingress_trace_trigger_o.range)
+      |-> regs_ingress_time_i - ingress_trace_trigger_o.arrival == TIME_W'(4));
+  a_trigger_armed :
+  assert property ((ingress_trace_trigger_o.host || ingress_trace_trigger_o.range) |-> $past(
+      trace_ingress_arm_i.armed, 1
+  ) && $past(
+      trace_ingress_arm_i.armed, 2
+  ) && $past(
+      trace_ingress_arm_i.armed, 3
+  ) && $past(
+      trace_ingress_arm_i.armed, 4
+  ));
+
   // enqueue
   a_enqueue_or_drop :
   assert property (!(enqueue_i4 && drop_i4));
@@ -184,6 +232,8 @@ module edg_ingress_sva
     logic [INDEX_W-1:0] write_index_q;
     logic [INDEX_W-1:0] read_index_q;
     logic [TAG_W-1:0] tags_q[HEADER_DEPTH];
+    logic [POOL_LINE_W-1:0] lines_q[HEADER_DEPTH];
+    logic [POOL_LINE_W-1:0] second_line;
     logic [DATA_SLOTS-1:0] slot_busy_q;
     logic pop;
     logic pop_read;
@@ -211,8 +261,15 @@ module edg_ingress_sva
     end
 
     always_ff @(posedge clk) begin
-      if (queue_push[c]) tags_q[write_index_q] <= queue_header[c].tag;
+      if (queue_push[c]) begin
+        tags_q[write_index_q]  <= queue_header[c].tag;
+        lines_q[write_index_q] <= queue_header[c].line;
+      end
     end
+
+    // the entry behind the head, in storage or pushed now
+    assign second_line = (entries_q > COUNT_W'(1'b1)) ? lines_q[read_index_q+1'b1] :
+        queue_header[c].line;
 
     a_queue_no_overflow :
     assert property (!(queue_push[c] && !pop && (entries_q == COUNT_W'(HEADER_DEPTH))));
@@ -226,6 +283,9 @@ module edg_ingress_sva
     a_head_order :
     assert property (ingress_arbiter_head_o[c].valid |->
         ingress_arbiter_head_o[c].header.tag == tags_q[read_index_q]);
+    a_next_same_line :
+    assert property (ingress_arbiter_head_o[c].more |-> ingress_arbiter_head_o[c].next_same_line ==
+        (second_line == ingress_arbiter_head_o[c].header.line));
     a_read_share_held :
     assert property (reads_q <= COUNT_W'(READ_SHARE));
     a_queued_reads :
@@ -301,5 +361,10 @@ bind edg_ingress edg_ingress_sva #(
     .tracker_ingress_wdata_read_i  (tracker_ingress_wdata_read_i),
     .slots_used                    (slots_used),
     .queued_reads                  (queued_reads),
-    .error_full                    (error_full)
+    .error_full                    (error_full),
+    .regs_ingress_time_i           (regs_ingress_time_i),
+    .trace_ingress_arm_i           (trace_ingress_arm_i),
+    .ingress_trace_trigger_o       (ingress_trace_trigger_o),
+    .armed_i3_q                    (armed_i3_q),
+    .arrival_i3                    (request_i3_q.arrival)
 );

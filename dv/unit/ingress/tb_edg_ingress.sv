@@ -66,6 +66,8 @@ module tb_edg_ingress
   logic                                extent_ingress_init_done_i;
   queue_head_t     [ NUM_CHANNELS-1:0] ingress_arbiter_head_o;
   logic            [ NUM_CHANNELS-1:0] arbiter_ingress_pop_i;
+  trace_arm_t                          trace_ingress_arm_i;
+  trace_trigger_t                      ingress_trace_trigger_o;
   wdata_read_t     [ NUM_CHANNELS-1:0] tracker_ingress_wdata_read_i;
   wdata_t          [ NUM_CHANNELS-1:0] ingress_tracker_wdata_o;
   error_response_t                     ingress_response_error_o;
@@ -108,6 +110,8 @@ module tb_edg_ingress
       .extent_ingress_init_done_i        (extent_ingress_init_done_i),
       .ingress_arbiter_head_o            (ingress_arbiter_head_o),
       .arbiter_ingress_pop_i             (arbiter_ingress_pop_i),
+      .trace_ingress_arm_i               (trace_ingress_arm_i),
+      .ingress_trace_trigger_o           (ingress_trace_trigger_o),
       .tracker_ingress_wdata_read_i      (tracker_ingress_wdata_read_i),
       .ingress_tracker_wdata_o           (ingress_tracker_wdata_o),
       .ingress_response_error_o          (ingress_response_error_o),
@@ -162,6 +166,8 @@ module tb_edg_ingress
   int unsigned                         read_percent;
   int unsigned                         channel_focus;
   bit                                  focus_one_channel;
+  bit                                  few_lines;
+  bit                                  arm_enable;
   bit                                  clean_map;
   bit                                  hold_releases;
   bit                                  host_ignore_credits;
@@ -199,6 +205,26 @@ module tb_edg_ingress
   longint unsigned                     map_writes;
   longint unsigned                     held_stalls;
 
+  typedef struct {
+    logic [TIME_W-1:0]      arrival;
+    logic [POOL_LINE_W-1:0] line;
+  } candidate_t;
+
+  localparam int unsigned TRIGGER_DELAY = 4;
+  localparam int unsigned HISTORY = 64;
+
+  candidate_t      trigger_candidate_q [           $];
+  bit              armed_history       [     HISTORY];
+  bit              skid_history        [     HISTORY];
+  longint unsigned triggers_host;
+  longint unsigned triggers_range;
+  longint unsigned triggers_both;
+  longint unsigned triggers_cut_by_arm;
+  longint unsigned triggers_after_skid;
+  longint unsigned same_line_seen;
+  longint unsigned other_line_seen;
+  longint unsigned pushed_second_seen  [NUM_CHANNELS];
+
   function automatic logic [HOST_LINE_W-1:0] random_line();
     logic [HOST_LINE_W-1:0] line;
     line = {$urandom, $urandom};
@@ -207,6 +233,11 @@ module tb_edg_ingress
       // keep every request on one channel: pool line bits 1:0 follow from the offset
       line[1:0]   = '0;
       line[13:12] = '0;
+    end
+    if (few_lines) begin
+      // a handful of lines, so that neighbours in a queue often share one
+      line[EXTENT_OFFSET_W-1:0] = EXTENT_OFFSET_W'($urandom_range(2)) << 4;
+      line[HOST_LINE_W-1-:EXTENT_INDEX_W] = EXTENT_INDEX_W'($urandom_range(1));
     end
     return line;
   endfunction
@@ -398,6 +429,7 @@ module tb_edg_ingress
           else item.error = ERR_NONE;
           if (item.error == ERR_NONE) begin
             channel_expect_q[item.channel].push_back(item);
+            trigger_candidate_q.push_back('{request.arrival, pool_line});
           end else begin
             error_expect_q.push_back(item);
             drop_expect_q.push_back(epoch_q);
@@ -590,6 +622,137 @@ module tb_edg_ingress
     end
   end
 
+  // capture arm and triggers: a request that passes decode triggers four cycles after its I1
+  // when the arm was high in each of those cycles and its host or line matches
+
+  // the fields change only where the arm rises, after at least one cycle low
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_ingress_arm_i <= '0;
+    end else if (!arm_enable) begin
+      trace_ingress_arm_i.armed <= 1'b0;
+    end else if (trace_ingress_arm_i.armed) begin
+      trace_ingress_arm_i.armed <= $urandom_range(39) != 0;
+    end else if ($urandom_range(3) == 0) begin
+      trace_arm_t arm;
+      logic [POOL_EXTENT_W-1:0] first;
+      logic [POOL_EXTENT_W-1:0] second;
+      first = map_q[$urandom_range(HOST_EXTENTS-1)].pool_extent;
+      second = map_q[$urandom_range(HOST_EXTENTS-1)].pool_extent;
+      arm.armed = 1'b1;
+      arm.host_trigger = $urandom_range(2) == 0;
+      arm.range_trigger = $urandom_range(1) == 0;
+      arm.host_mask = 8'($urandom);
+      arm.range_base = {(first < second) ? first : second, EXTENT_OFFSET_W'($urandom)};
+      arm.range_limit = {(first < second) ? second : first, EXTENT_OFFSET_W'($urandom)};
+      if ($urandom_range(9) == 0) arm.range_limit = arm.range_base;
+      if (few_lines) begin
+        // the range ends on lines in use, to hit both inclusive bounds
+        arm.range_base = {
+          map_q[$urandom_range(1)].pool_extent, EXTENT_OFFSET_W'($urandom_range(2)) << 4
+        };
+        arm.range_limit = arm.range_base + POOL_LINE_W'($urandom_range(1) << 4);
+      end
+      trace_ingress_arm_i <= arm;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      trigger_candidate_q.delete();
+    end else begin
+      bit expect_host;
+      bit expect_range;
+      bit armed_throughout;
+      candidate_t candidate;
+      expect_host = 1'b0;
+      expect_range = 1'b0;
+      armed_history[now%HISTORY] = trace_ingress_arm_i.armed;
+      skid_history[now%HISTORY] = extent_ingress_stall_i && request_in_capture_q;
+      if (trigger_candidate_q.size() != 0 &&
+          trigger_candidate_q[0].arrival + TRIGGER_DELAY < now) begin
+        fail("trigger candidate never checked");
+        void'(trigger_candidate_q.pop_front());
+      end
+      if (trigger_candidate_q.size() != 0 &&
+          trigger_candidate_q[0].arrival + TRIGGER_DELAY == now) begin
+        candidate = trigger_candidate_q.pop_front();
+        armed_throughout = 1'b1;
+        for (longint unsigned at = now - TRIGGER_DELAY; at < now; at++) begin
+          armed_throughout = armed_throughout && armed_history[at%HISTORY];
+        end
+        expect_host = trace_ingress_arm_i.host_trigger && trace_ingress_arm_i.host_mask[HOST_ID];
+        expect_range = trace_ingress_arm_i.range_trigger &&
+            (candidate.line >= trace_ingress_arm_i.range_base) &&
+            (candidate.line <= trace_ingress_arm_i.range_limit);
+        if (!armed_throughout) begin
+          if (armed_history[(now-TRIGGER_DELAY)%HISTORY] && (expect_host || expect_range)) begin
+            triggers_cut_by_arm++;
+          end
+          expect_host  = 1'b0;
+          expect_range = 1'b0;
+        end
+        if (expect_host || expect_range) begin
+          if (skid_history[(now-TRIGGER_DELAY)%HISTORY]) triggers_after_skid++;
+          if (expect_host && expect_range) triggers_both++;
+          else if (expect_host) triggers_host++;
+          else triggers_range++;
+        end
+      end
+      if (ingress_trace_trigger_o.host !== expect_host ||
+          ingress_trace_trigger_o.range !== expect_range) begin
+        fail($sformatf(
+             "trigger host %0b range %0b, expected %0b %0b",
+             ingress_trace_trigger_o.host,
+             ingress_trace_trigger_o.range,
+             expect_host,
+             expect_range
+             ));
+      end else if ((expect_host || expect_range) &&
+                   ingress_trace_trigger_o.arrival != candidate.arrival) begin
+        fail($sformatf(
+             "trigger arrival %0d, expected %0d", ingress_trace_trigger_o.arrival, candidate.arrival
+             ));
+      end
+    end
+  end
+
+  // the entry behind each head, against the scoreboard's order
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_second
+    always @(negedge clk) begin
+      if (rst_n && ingress_arbiter_head_o[c].more && dut.g_channel[c].u_queue.storage_empty) begin
+        pushed_second_seen[c]++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (ingress_arbiter_head_o[c].more) begin
+          if (channel_expect_q[c].size() < 2) begin
+            fail($sformatf(
+                 "channel %0d shows more with %0d entries expected", c, channel_expect_q[c].size()
+                 ));
+          end else begin
+            bit same;
+            same = channel_expect_q[c][1].channel_line == channel_expect_q[c][0].channel_line;
+            if (ingress_arbiter_head_o[c].next_same_line !== same) begin
+              fail($sformatf(
+                   "channel %0d next_same_line %0b, expected %0b",
+                   c,
+                   ingress_arbiter_head_o[c].next_same_line,
+                   same
+                   ));
+            end
+            if (same) same_line_seen++;
+            else other_line_seen++;
+          end
+        end
+      end
+    end
+  end
+
   // helpers
   function automatic bit any_head();
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -622,6 +785,8 @@ module tb_edg_ingress
     spare_stall_percent = 0;
     read_percent        = 50;
     focus_one_channel   = 1'b0;
+    few_lines           = 1'b0;
+    arm_enable          = 1'b0;
     pop_immediate       = 1'b0;
     clean_map           = 1'b0;
     hold_releases       = 1'b0;
@@ -769,6 +934,14 @@ module tb_edg_ingress
     host_sent_reads = 0;
     offender_valid = 1'b0;
     last_read_pulse = 0;
+    triggers_host = 0;
+    triggers_range = 0;
+    triggers_both = 0;
+    triggers_cut_by_arm = 0;
+    triggers_after_skid = 0;
+    same_line_seen = 0;
+    other_line_seen = 0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) pushed_second_seen[c] = 0;
     cause_cycle = '1;
     epoch_q = 1'b0;
     for (int unsigned tag = 0; tag < TAGS; tag++) host_tag_busy[tag] = 1'b0;
@@ -862,6 +1035,45 @@ module tb_edg_ingress
     wdata_delay_max = 30;
     map_write_percent = 10;
     run_random(1500, "one channel, slow arbiter");
+
+    // capture triggers under map writes, with the arm rising and falling
+    set_defaults();
+    map_randomize();
+    arm_enable = 1'b1;
+    map_write_percent = 40;
+    send_percent = 90;
+    run_random(6000, "capture triggers");
+    arm_enable = 1'b0;
+    $display("triggers: host %0d, range %0d, both %0d, %0d after the skid, %0d cut by the arm",
+             triggers_host, triggers_range, triggers_both, triggers_after_skid,
+             triggers_cut_by_arm);
+    if (triggers_host == 0 || triggers_range == 0 || triggers_both == 0 ||
+        triggers_after_skid == 0 || triggers_cut_by_arm == 0) begin
+      fail("a trigger case was not reached");
+    end
+
+    // neighbours in one queue on one line, and ranges that end on lines in use
+    set_defaults();
+    focus_one_channel = 1'b1;
+    few_lines = 1'b1;
+    map_randomize();
+    send_percent = 100;
+    pop_percent  = 30;
+    arm_enable   = 1'b1;
+    run_random(3000, "neighbours on one line");
+    arm_enable = 1'b0;
+    set_defaults();
+    focus_one_channel = 1'b1;
+    few_lines = 1'b1;
+    map_randomize();
+    send_percent  = 30;
+    pop_percent   = 100;
+    pop_immediate = 1'b1;
+    run_random(2000, "neighbours on one line, pushed behind the head");
+    $display("entry behind the head: same line %0d cycles, other line %0d cycles", same_line_seen,
+             other_line_seen);
+    if (same_line_seen < 100 || other_line_seen < 100) fail("next_same_line cases not reached");
+    if (pushed_second_seen[0] < 100) fail("no push became the entry behind the head");
 
     // errors only
     set_defaults();
