@@ -443,7 +443,7 @@ Registers
 
 The registers are 32 bits wide at byte offsets. An access to an unmapped address completes with PSLVERR high and reads 0. An address whose bits [1:0] are not zero is unmapped. The host blocks of hosts at or above NUM_HOSTS, the channel blocks of channels at or above NUM_CHANNELS and MIN_RATE[c] for c at or above NUM_CHANNELS are unmapped. Bits not listed read 0 and ignore writes. A write to a read-only register and a read of a write-only register complete without error and have no effect, the read returning 0. PREADY is high in every access phase, so there are no wait states. Read data and PSLVERR are taken in the setup phase, so a read returns the state of the cycle before its access phase, and it sees every write whose access phase came before its own setup phase.
 
-Writes honour PSTRB byte by byte. A byte whose strobe is clear keeps its value in every RW and shadowed field, IRQ_ENABLE, IRQ_STATUS (where it clears nothing) and the time registers. COMMIT, EXT_CMD and CTRL act only when PSTRB[0] is set, and any write to ERR_LOG clears it whatever the strobes.
+Writes honour PSTRB byte by byte. A byte whose strobe is clear keeps its value in every RW and shadowed field, IRQ_ENABLE, IRQ_STATUS (where it clears nothing) and the time registers. COMMIT, EXT_CMD, CTRL, TRACE_CTRL.arm and .stop and REPLAY_CTRL act only when PSTRB[0] is set, and any write to ERR_LOG clears it whatever the strobes.
 
 Fields marked shadowed are written into a pending copy, which a read returns. A write of 1 to COMMIT bit 0 copies every pending field of every register to the active configuration, which changes as a whole one cycle after the COMMIT write. The rate buckets, the tracker shared pool and the response timeout take their values through registers of their own, so they apply a new value up to four cycles later than the active copy changes. Requests already captured are not affected. Pending and active copies both reset to the reset value.
 
@@ -572,7 +572,7 @@ The sequence number of a start or stop record is the channel's sequence counter 
 Arming and triggers
 -------------------
 
-Software arms capture by writing 1 to TRACE_CTRL.arm. The arm is refused, and sets TRACE_STATUS.refused without any other effect, while TRACE_BASE or LOG_RESERVE is 0, while a capture is armed, running or flushing, or while replay is active. An arm that is taken clears TRACE_STATUS and the TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED counters of every channel and sets TRACE_STATUS.armed. The mode, trigger, window, record limit and TRACE_URGENT fields are taken at the arm and held until the capture has stopped, so writes to them during a capture take effect at the next arm. The arm cycle is the cycle after the access phase of the arm write. TRACE_BASE and LOG_RESERVE must not be changed by a COMMIT while a capture is armed, running or flushing, or while replay is active.
+Software arms capture by writing 1 to TRACE_CTRL.arm. The arm is refused, and sets TRACE_STATUS.refused without any other effect, while TRACE_BASE or LOG_RESERVE is 0, while a capture is armed, running or flushing, or while replay is active. An arm that is taken clears TRACE_STATUS and the TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED counters of every channel and sets TRACE_STATUS.armed. The mode, trigger, window, record limit and TRACE_URGENT fields are taken at the arm and held until the capture has stopped, so writes to them during a capture take effect at the next arm. The arm cycle is the cycle after the access phase of the arm write, and a stop, a replay start or an abort likewise takes effect in the cycle after the access phase of its write. The fields taken at an arm are those written before it or by the same write. TRACE_BASE and LOG_RESERVE must not be changed by a COMMIT while a capture is armed, running or flushing, or while replay is active.
 
 Capture then starts at the first enabled trigger:
 
@@ -594,7 +594,7 @@ While capture is armed with the host or range trigger enabled, a queue head is n
 Start
 -----
 
-The start reaches every channel in the same cycle, a fixed number of cycles after the trigger, and each channel writes its start record at once. TRACE_STATUS moves from armed to capturing. On each channel the start is followed by a drain:
+The start reaches every channel in the same cycle, five cycles after the cycle whose time base is the cut, and each channel writes its start record at once. TRACE_STATUS moves from armed to capturing. On each channel the start is followed by a drain:
 
 #. No host request is granted until every command committed before the start has completed at memory (its R or B handshake).
 #. A request that arrived before the cut (pre-cut) can then be granted. A request that arrived at or after the cut (post-cut) is not eligible until no pre-cut request for the channel remains in any host's queue or ingress pipeline.
@@ -630,12 +630,12 @@ Capture stops at the first of these:
 * a write of 1 to TRACE_CTRL.stop, cause 3
 * a channel's region is full as above, cause 4
 
-The stop reaches every channel in the same cycle, a fixed number of cycles after its cause, and each channel writes its stop record after its last commit record. A channel that reaches the record limit logs no further commit record even before the stop reaches it, so it holds exactly TRACE_RECORD_LIMIT commit records. Each channel then pads its last line with type 0 records and spills its whole ring. TRACE_STATUS moves from capturing to flushing (capturing clear, stopped clear) and sets stopped, with the stop cause, once every spill write of every channel has received its B. IRQ TRACE_STOPPED is raised at the same time. A stop written while capture is armed and not started ends the arm: no record is written, and stopped is set at once with cause 3. A stop written at any other time has no effect.
+The stop reaches every channel in the same cycle, one cycle after a record limit, region or command cause and five cycles after the first time base value outside the window, and each channel writes its stop record after its last commit record. When several causes arise in one cycle, the lowest code is recorded. The window ends a capture only when the time base leaves it after having been inside it at or after the cut, so a capture started by a host or range trigger after the window has passed is not stopped by it. A channel that reaches the record limit logs no further commit record even before the stop reaches it, so it holds exactly TRACE_RECORD_LIMIT commit records. Each channel then pads its last line with type 0 records and spills its whole ring. TRACE_STATUS moves from capturing to flushing (capturing clear, stopped clear) and sets stopped, with the stop cause, once every spill write of every channel has received its B. IRQ TRACE_STOPPED is raised at the same time. A stop written while capture is armed and not started, including the cycle in which a trigger is seen, ends the arm: no record is written, stopped is set at once with cause 3, and IRQ TRACE_STOPPED is raised. A stop written at any other time has no effect, and so has a stop written together with an arm to an idle capture, which arms it. TRACE_STATUS.stop_cause is set together with stopped and reads 0 while the capture runs or flushes.
 
 Replay
 ------
 
-Replay is started by writing 1 to REPLAY_CTRL.start. The start is taken only on an idle pool: no host has an outstanding request, no extent command is busy, no capture is armed, running or flushing, no log command is in flight, and TRACE_BASE and LOG_RESERVE are not 0. A start that is not taken sets REPLAY_STATUS.refused and changes nothing else. A start that is taken clears REPLAY_STATUS and the divergence record, and sets REPLAY_STATUS.active. The pool must have the configuration of the capture (extents, TRACE_BASE and the per-host settings), and REPLAY_LENGTH of each channel must hold the number of commit records to replay there.
+Replay is started by writing 1 to REPLAY_CTRL.start. The start is taken only on an idle pool: no host has an outstanding request, no extent command is busy, no capture is armed, running or flushing, no log command is in flight, and TRACE_BASE and LOG_RESERVE are not 0. A start that is not taken, including a start while replay is active, sets REPLAY_STATUS.refused and changes nothing else. A start that is taken clears REPLAY_STATUS and the divergence record, and sets REPLAY_STATUS.active. The pool must have the configuration of the capture (extents, TRACE_BASE and the per-host settings), and REPLAY_LENGTH of each channel must hold the number of commit records to replay there.
 
 Each channel reads its log back from the first line of its region through the log requester (RD commands, with the same reserve and weight as spill writes), into its ring, and steps through the records in order. Padding and start records are skipped. A stop record ends the channel's replay. For each commit record only the named host is eligible on the channel, and only while its queue head has the record's opcode and pool line. The tag is not compared, because hosts allocate tags by completion timing, which replay changes on purpose. After a host grant no host is eligible in the next cycle, because the channel then moves to the next record, so a channel in replay grants host requests at half rate at most. The capture rule applies while a channel replays.
 
@@ -652,7 +652,7 @@ Cause  Condition
 3      the named host is fatal or its port is not active
 =====  ====================================================================================================================
 
-The first divergence is kept in REPLAY_DIV0 to REPLAY_DIV3 (the lowest channel when several diverge in one cycle), REPLAY_STATUS.diverged is set, active clears and IRQ REPLAY_DIVERGED is raised. Every channel falls back to live mode in the same cycle. Requests still queued are then served in live mode, every request is answered exactly once, and commands committed under the capture rule still issue before any later command. A write of 1 to REPLAY_CTRL.abort ends replay the same way without a divergence record, and without setting done or diverged.
+The first divergence is kept in REPLAY_DIV0 to REPLAY_DIV3 (the lowest channel when several diverge in one cycle), REPLAY_STATUS.diverged is set, active clears and IRQ REPLAY_DIVERGED is raised. Every channel falls back to live mode in the same cycle. Requests still queued are then served in live mode, every request is answered exactly once, and commands committed under the capture rule still issue before any later command. A write of 1 to REPLAY_CTRL.abort ends replay the same way without a divergence record, and without setting done or diverged. A divergence or the completion of the last channel in the cycle of an abort is reported as such, and the abort then has no effect.
 
 Note that REPLAY_TIMEOUT 0 can hang a replay: a named host that stops sending without going fatal then holds its channel, and through its credits the other channels, for ever. Cause 3 keeps a fatal or inactive host from doing so.
 
@@ -691,7 +691,7 @@ Offset    Register               Bits    Field           Access       Reset     
 \                                [3]     refused         RO           0                the last arm was refused
 \                                [6:4]   stop_cause      RO           0                as in the stop record
 \                                [8]     lost            RO           0                records were dropped
-0x088     TRACE_HOST_MASK        [7:0]   hosts           RW           0                hosts that trigger
+0x088     TRACE_HOST_MASK        [7:0]   hosts           RW           0                hosts that trigger, bits at or above NUM_HOSTS read 0
 0x090     TRACE_RANGE_BASE_LO    [31:0]  line            RW           0                pool line bits [31:0]
 0x094     TRACE_RANGE_BASE_HI    [3:0]   line            RW           0                pool line bits [35:32]
 0x098     TRACE_RANGE_LIMIT_LO   [31:0]  line            RW           0                pool line bits [31:0], inclusive
@@ -721,7 +721,7 @@ ch +0x1C  REPLAY_LENGTH          [31:0]  records         RW           0         
 ch +0x20  TRACE_SPILLED          [31:0]  lines           RO           0                ring lines spilled by the channel
 ========  =====================  ======  ==============  ===========  ===============  ===================================================
 
-The LOG_RESERVE reset value is the larger of 1 and TRACKERS x 11 / 64, rounded down: 33 in the large build, 11 in the small build and 1 in the formal build. It is enough for a fifth of a channel's bandwidth-delay product, so the spill keeps up with a saturated channel. The three channel counters are cleared by an arm that is taken, and count up to 2^32 - 1, where they stay. TRACE_STATUS.lost is set when some channel drops a record.
+The LOG_RESERVE reset value is the larger of 1 and TRACKERS x 11 / 64, rounded down: 33 in the large build, 11 in the small build and 1 in the formal build. It is enough for a fifth of a channel's bandwidth-delay product, so the spill keeps up with a saturated channel. The three channel counters are cleared by an arm that is taken, and count up to 2^32 - 1, where they stay. TRACE_STATUS.lost is set when some channel drops a record while capture runs or flushes.
 
 Latency
 =======
