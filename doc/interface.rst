@@ -652,6 +652,8 @@ Cause  Condition
 3      the named host is fatal or its port is not active
 =====  ====================================================================================================================
 
+REPLAY_LENGTH is taken at the start, and REPLAY_TIMEOUT applies at once. The timeout counts the cycles in which a record is presented to the arbiter without a grant. When several conditions hold on a channel in one cycle, the lowest cause is reported, and a channel does not become done in the cycle in which it diverges. A record that names a host at or above NUM_HOSTS diverges with cause 3 and observed valid clear. A divergence is reported two cycles after its condition, and a record granted in between is consumed.
+
 The first divergence is kept in REPLAY_DIV0 to REPLAY_DIV3 (the lowest channel when several diverge in one cycle), REPLAY_STATUS.diverged is set, active clears and IRQ REPLAY_DIVERGED is raised. Every channel falls back to live mode in the same cycle. Requests still queued are then served in live mode, every request is answered exactly once, and commands committed under the capture rule still issue before any later command. A write of 1 to REPLAY_CTRL.abort ends replay the same way without a divergence record, and without setting done or diverged. A divergence or the completion of the last channel in the cycle of an abort is reported as such, and the abort then has no effect.
 
 Note that REPLAY_TIMEOUT 0 can hang a replay: a named host that stops sending without going fatal then holds its channel, and through its credits the other channels, for ever. Cause 3 keeps a fatal or inactive host from doing so.
