@@ -1,5 +1,6 @@
 rtl/checkers/edg_arbiter_sva.sv
 rtl/checkers/edg_extent_table_sva.sv
+rtl/checkers/edg_fifo_sva.sv
 rtl/checkers/edg_hazard_sva.sv
 rtl/checkers/edg_ingress_sva.sv
 rtl/checkers/edg_qos_sva.sv

@@ -237,7 +237,8 @@ module edg_trace_logger
       (ring_log_used >= HOLD_LEVEL);
 
   assign log_arbiter_hold_o = hold;
-  assign log_arbiter_urgent_o = hold ||
+  // log reads of a replay are always first class, so an in-flight limit of 0 cannot stop them
+  assign log_arbiter_urgent_o = hold || replay_q ||
       (USED_COMPARE_W'(ring_log_used) >= USED_COMPARE_W'(trace_log_command_i.urgent));
 
   // state and counters
