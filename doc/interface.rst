@@ -614,9 +614,9 @@ Ring and spill
 
 Each channel packs its records into a ring of LOG_RECORDS / 4 lines. A line is written into the ring when its four records are complete, or padded with type 0 records at the stop. The ring spills whole lines, oldest first, to the channel's part of the trace region through the log requester, a ninth requester of the channel arbiter with its own weight (LOG_WEIGHT) and tracker reserve (LOG_RESERVE). The n-th line of a capture (n = 0, 1, ...) is written to channel line (TRACE_BASE << (24 - k)) + n of its channel, so every channel has the same region size, (4096 - TRACE_BASE) x 2^(24 - k) lines, and every capture starts again at the first line of the region. Spill writes are WR commands with every strobe set and WUSER 0. Spill writes and log reads are not part of the compared command sequence and are not counted in GRANTS, and a command to the trace region never waits on a host command.
 
-The log requester takes a tracker entry only within its reserve: it has fewer than LOG_RESERVE entries in use on the channel. LOG_RESERVE counts in the sum of reserves that defines the shared pool (see Trackers). The log requester is first class while its ring holds at least TRACE_URGENT lines and whenever the lossless hold below is on. While second class it counts toward INFLIGHT_LIMIT like a host.
+The log requester takes a tracker entry only within its reserve: it has fewer than LOG_RESERVE entries in use on the channel. LOG_RESERVE counts in the sum of reserves that defines the shared pool (see Trackers). The log requester is first class while its ring holds at least TRACE_URGENT lines, whenever the lossless hold below is on, and during replay. While second class it counts toward INFLIGHT_LIMIT like a host.
 
-In lossless mode (TRACE_CTRL.best_effort 0) the arbiter grants no host request on a channel whose ring holds at least its size minus four lines while capture runs or flushes. This leaves room for the records still in the pipeline, so no record is lost. In best-effort mode a record that finds the ring and the line being packed both full is dropped and counted in TRACE_DROPPED. When room returns, a gap record with the number of records lost and the sequence number of the first lost commit is written before the next commit record. A start or stop record is never dropped.
+In lossless mode (TRACE_CTRL.best_effort 0) the arbiter grants no host request on a channel whose ring holds at least its size minus four lines while capture runs or flushes. This leaves room for the records still in the pipeline, so no record is lost. In best-effort mode a record that finds the ring and the line being packed both full is dropped and counted in TRACE_DROPPED. When room returns, a gap record with the number of records lost and the sequence number of the first lost commit is written before the next commit record. A start or stop record is never dropped. A stop record that waits for room keeps the time and sequence number of the cycle in which the stop reached the channel, and a gap record for records lost before the stop goes ahead of it. Only commit records that are written count toward TRACE_RECORD_LIMIT, and a line counts toward the region when it is complete.
 
 A channel requests the stop with cause 4 when it has written all but four lines of its region, so the stop record and the flush still fit.
 
