@@ -4,12 +4,12 @@ module edg_tracker
     parameter int unsigned NUM_HOSTS = 8,
     parameter int unsigned TRACKERS  = 192
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve_i,
-    input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap_i,
-    input logic [TRACKER_COUNT_W-1:0]                regs_tracker_log_reserve_i,
-    input logic [NUM_HOSTS-1:0]                      ingress_fatal_i,
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic [      NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve_i,
+    input logic [      NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap_i,
+    input logic [TRACKER_COUNT_W-1:0]                      regs_tracker_log_reserve_i,
+    input logic [      NUM_HOSTS-1:0]                      ingress_fatal_i,
 
     // allocation
     output logic   [     NUM_HOSTS-1:0] tracker_arbiter_entry_ok_o,
@@ -85,11 +85,16 @@ module edg_tracker
   opcode_e issue_opcode;
   logic [HOST_ID_W-1:0] issue_host;
   logic [DATA_SLOT_W-1:0] issue_slot;
+  logic [TAG_W-1:0] issue_tag;
+  logic issue_log;
   logic [1:0][ENTRY_W-1:0] complete_index;
   logic [1:0][HOST_ID_W-1:0] complete_host;
   logic [1:0] complete_is_host;
   logic [1:0] complete_epoch;
   logic [1:0] complete_first_class;
+  logic [LOG_INDEX_W-1:0] complete_log_index;
+  logic [1:0] log_free;
+  logic [1:0][ENTRY_W-1:0] log_free_entry;
   logic [ENTRY_W-1:0] move_index;
   logic [TAG_W-1:0] move_tag;
   opcode_e move_opcode;
@@ -106,7 +111,9 @@ module edg_tracker
       .rst_n                            (rst_n),
       .regs_entries_reserve_i           (regs_tracker_reserve_i),
       .regs_entries_cap_i               (regs_tracker_cap_i),
+      .regs_entries_log_reserve_i       (regs_tracker_log_reserve_i),
       .entries_arbiter_entry_ok_o       (tracker_arbiter_entry_ok_o),
+      .entries_arbiter_log_entry_ok_o   (tracker_arbiter_log_entry_ok_o),
       .entries_arbiter_free_entry_o     (free_entry),
       .arbiter_entries_alloc_i          (arbiter_tracker_alloc_i),
       .arbiter_entries_alloc_requester_i(arbiter_tracker_alloc_requester_i),
@@ -114,15 +121,20 @@ module edg_tracker
       .move_entries_free_i              (move_free),
       .move_entries_free_entry_i        (move_free_entry),
       .move_entries_free_host_i         (move_free_host),
+      .complete_entries_log_free_i      (log_free),
+      .complete_entries_log_free_entry_i(log_free_entry),
       .issue_entries_index_i            (issue_index),
       .entries_issue_opcode_o           (issue_opcode),
       .entries_issue_host_o             (issue_host),
       .entries_issue_slot_o             (issue_slot),
+      .entries_issue_tag_o              (issue_tag),
+      .entries_issue_log_o              (issue_log),
       .complete_entries_index_i         (complete_index),
       .entries_complete_host_o          (complete_host),
       .entries_complete_is_host_o       (complete_is_host),
       .entries_complete_epoch_o         (complete_epoch),
       .entries_complete_first_class_o   (complete_first_class),
+      .entries_complete_log_index_o     (complete_log_index),
       .move_entries_index_i             (move_index),
       .entries_move_tag_o               (move_tag),
       .entries_move_opcode_o            (move_opcode)
@@ -132,13 +144,6 @@ module edg_tracker
     tracker_arbiter_free_entry_o = '0;
     tracker_arbiter_free_entry_o[ENTRY_W-1:0] = free_entry;
   end
-
-  // The log requester gets its own reserve together with the trace logger,
-  // until then it is never offered an entry.
-  assign tracker_arbiter_log_entry_ok_o = 1'b0;
-  assign tracker_log_wdata_read_o = '0;
-  assign tracker_log_rdata_o = '0;
-  assign tracker_log_write_done_o = 1'b0;
 
   // issue path
   logic write_beat;
@@ -155,8 +160,12 @@ module edg_tracker
       .entries_issue_opcode_i      (issue_opcode),
       .entries_issue_host_i        (issue_host),
       .entries_issue_slot_i        (issue_slot),
+      .entries_issue_tag_i         (issue_tag),
+      .entries_issue_log_i         (issue_log),
       .tracker_ingress_wdata_read_o(tracker_ingress_wdata_read_o),
       .ingress_tracker_wdata_i     (ingress_tracker_wdata_i),
+      .tracker_log_wdata_read_o    (tracker_log_wdata_read_o),
+      .log_tracker_wdata_i         (log_tracker_wdata_i),
       .pool_mem_awvalid_o          (pool_mem_awvalid_o),
       .mem_pool_awready_i          (mem_pool_awready_i),
       .pool_mem_awid_o             (pool_mem_awid_o),
@@ -195,37 +204,42 @@ module edg_tracker
   edg_tracker_complete #(
       .TRACKERS(TRACKERS)
   ) u_complete (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .mem_pool_bvalid_i             (mem_pool_bvalid_i),
-      .pool_mem_bready_o             (pool_mem_bready_o),
-      .mem_pool_bid_i                (mem_pool_bid_i),
-      .mem_pool_bresp_i              (mem_pool_bresp_i),
-      .mem_pool_rvalid_i             (mem_pool_rvalid_i),
-      .pool_mem_rready_o             (pool_mem_rready_o),
-      .mem_pool_rid_i                (mem_pool_rid_i),
-      .mem_pool_rdata_i              (mem_pool_rdata_i),
-      .mem_pool_rresp_i              (mem_pool_rresp_i),
-      .mem_pool_ruser_i              (mem_pool_ruser_i),
-      .complete_buffer_write_o       (buffer_write),
-      .complete_buffer_address_o     (buffer_write_address),
-      .complete_buffer_data_o        (buffer_write_data),
-      .complete_entries_index_o      (complete_index),
-      .entries_complete_host_i       (complete_host),
-      .entries_complete_is_host_i    (complete_is_host),
-      .entries_complete_epoch_i      (complete_epoch),
-      .entries_complete_first_class_i(complete_first_class),
-      .tracker_hazard_complete_o     (tracker_hazard_complete_o),
-      .tracker_extent_done_o         (tracker_extent_done_o),
-      .tracker_arbiter_second_done_o (tracker_arbiter_second_done_o),
-      .complete_ready_push_o         (ready_push),
-      .complete_ready_entry_o        (ready_entry),
-      .complete_ready_host_o         (ready_host),
-      .move_complete_index_i         (move_index),
-      .complete_move_error_o         (move_error),
-      .complete_read_beat_o          (read_beat),
-      .complete_mem_error_o          (mem_error),
-      .complete_poison_o             (poison_beat)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .mem_pool_bvalid_i                (mem_pool_bvalid_i),
+      .pool_mem_bready_o                (pool_mem_bready_o),
+      .mem_pool_bid_i                   (mem_pool_bid_i),
+      .mem_pool_bresp_i                 (mem_pool_bresp_i),
+      .mem_pool_rvalid_i                (mem_pool_rvalid_i),
+      .pool_mem_rready_o                (pool_mem_rready_o),
+      .mem_pool_rid_i                   (mem_pool_rid_i),
+      .mem_pool_rdata_i                 (mem_pool_rdata_i),
+      .mem_pool_rresp_i                 (mem_pool_rresp_i),
+      .mem_pool_ruser_i                 (mem_pool_ruser_i),
+      .complete_buffer_write_o          (buffer_write),
+      .complete_buffer_address_o        (buffer_write_address),
+      .complete_buffer_data_o           (buffer_write_data),
+      .complete_entries_index_o         (complete_index),
+      .entries_complete_host_i          (complete_host),
+      .entries_complete_is_host_i       (complete_is_host),
+      .entries_complete_epoch_i         (complete_epoch),
+      .entries_complete_first_class_i   (complete_first_class),
+      .entries_complete_log_index_i     (complete_log_index),
+      .tracker_hazard_complete_o        (tracker_hazard_complete_o),
+      .tracker_extent_done_o            (tracker_extent_done_o),
+      .tracker_arbiter_second_done_o    (tracker_arbiter_second_done_o),
+      .complete_entries_log_free_o      (log_free),
+      .complete_entries_log_free_entry_o(log_free_entry),
+      .tracker_log_rdata_o              (tracker_log_rdata_o),
+      .tracker_log_write_done_o         (tracker_log_write_done_o),
+      .complete_ready_push_o            (ready_push),
+      .complete_ready_entry_o           (ready_entry),
+      .complete_ready_host_o            (ready_host),
+      .move_complete_index_i            (move_index),
+      .complete_move_error_o            (move_error),
+      .complete_read_beat_o             (read_beat),
+      .complete_mem_error_o             (mem_error),
+      .complete_poison_o                (poison_beat)
   );
 
   // read-data buffer
@@ -271,14 +285,15 @@ module edg_tracker
       .response_tracker_credit_i(response_tracker_credit_i)
   );
 
-  // channel events
+  // channel events, grants of host requests only
   channel_event_t event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= '0;
     end else begin
-      event_q.grant <= arbiter_tracker_grant_i.valid;
+      event_q.grant <= arbiter_tracker_grant_i.valid &&
+          (arbiter_tracker_grant_i.requester < REQUESTER_ID_W'(NUM_HOSTS));
       event_q.read_beat <= read_beat;
       event_q.write_beat <= write_beat;
       event_q.mem_error <= mem_error;

@@ -28,16 +28,23 @@ module edg_tracker_complete
     output rdata_t               complete_buffer_data_o,
 
     // entry fields, r side then b side
-    output logic [1:0][  ENTRY_W-1:0] complete_entries_index_o,
-    input  logic [1:0][HOST_ID_W-1:0] entries_complete_host_i,
-    input  logic [1:0]                entries_complete_is_host_i,
-    input  logic [1:0]                entries_complete_epoch_i,
-    input  logic [1:0]                entries_complete_first_class_i,
+    output logic [            1:0][  ENTRY_W-1:0] complete_entries_index_o,
+    input  logic [            1:0][HOST_ID_W-1:0] entries_complete_host_i,
+    input  logic [            1:0]                entries_complete_is_host_i,
+    input  logic [            1:0]                entries_complete_epoch_i,
+    input  logic [            1:0]                entries_complete_first_class_i,
+    input  logic [LOG_INDEX_W-1:0]                entries_complete_log_index_i,
 
     // completion at memory
     output complete_t   [1:0] tracker_hazard_complete_o,
     output epoch_done_t [1:0] tracker_extent_done_o,
     output logic        [1:0] tracker_arbiter_second_done_o,
+
+    // log commands, freed here and answered toward the trace logger
+    output logic       [1:0]              complete_entries_log_free_o,
+    output logic       [1:0][ENTRY_W-1:0] complete_entries_log_free_entry_o,
+    output log_rdata_t                    tracker_log_rdata_o,
+    output logic                          tracker_log_write_done_o,
 
     // ready-list pushes
     output logic [1:0]                complete_ready_push_o,
@@ -116,7 +123,7 @@ module edg_tracker_complete
     end
   end
 
-  assign complete_buffer_write_o = beat1_valid_q[SIDE_R];
+  assign complete_buffer_write_o = beat1_valid_q[SIDE_R] && entries_complete_is_host_i[SIDE_R];
   assign complete_buffer_address_o = beat1_q[SIDE_R].entry;
   assign complete_buffer_data_o.poison = ruser1_q;
   assign complete_buffer_data_o.data = rdata1_q;
@@ -168,7 +175,9 @@ module edg_tracker_complete
     assign tracker_extent_done_o[side].host = done2_q[side].host;
     assign tracker_extent_done_o[side].epoch = done2_q[side].epoch;
     assign tracker_arbiter_second_done_o[side] = second_done2_q[side];
-    assign complete_ready_push_o[side] = done2_valid_q[side];
+    assign complete_ready_push_o[side] = done2_valid_q[side] && done2_q[side].is_host;
+    assign complete_entries_log_free_o[side] = done2_valid_q[side] && !done2_q[side].is_host;
+    assign complete_entries_log_free_entry_o[side] = done2_q[side].entry;
     assign complete_ready_entry_o[side] = done2_q[side].entry;
     assign complete_ready_host_o[side] = done2_q[side].host;
   end
@@ -196,6 +205,23 @@ module edg_tracker_complete
       if (error_pending_sum != '0) error_pending_q <= error_pending_sum - 1'b1;
     end
   end
+
+  // The entry lookup that tells a log command from a host one fills c1, so log read
+  // data is held one more stage and leaves with the entry's release in c2.
+  logic [LOG_INDEX_W-1:0] log_index2_q;
+  logic [DATA_W-1:0] log_data2_q;
+
+  always_ff @(posedge clk) begin
+    if (beat1_valid_q[SIDE_R] && !entries_complete_is_host_i[SIDE_R]) begin
+      log_index2_q <= entries_complete_log_index_i;
+      log_data2_q  <= rdata1_q;
+    end
+  end
+
+  assign tracker_log_rdata_o.valid = complete_entries_log_free_o[SIDE_R];
+  assign tracker_log_rdata_o.index = log_index2_q;
+  assign tracker_log_rdata_o.data = log_data2_q;
+  assign tracker_log_write_done_o = complete_entries_log_free_o[SIDE_B];
 
   assign complete_read_beat_o = beat1_valid_q[SIDE_R];
   assign complete_poison_o = beat1_valid_q[SIDE_R] && ruser1_q;

@@ -9,9 +9,11 @@ module edg_tracker_entries
     input logic rst_n,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_entries_reserve_i,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_entries_cap_i,
+    input logic [TRACKER_COUNT_W-1:0] regs_entries_log_reserve_i,
 
     // allocation in the pick cycle, fields from the registered grant
     output logic [NUM_HOSTS-1:0] entries_arbiter_entry_ok_o,
+    output logic entries_arbiter_log_entry_ok_o,
     output logic [ENTRY_W-1:0] entries_arbiter_free_entry_o,
     input logic arbiter_entries_alloc_i,
     input logic [REQUESTER_ID_W-1:0] arbiter_entries_alloc_requester_i,
@@ -20,16 +22,20 @@ module edg_tracker_entries
     input grant_t arbiter_entries_grant_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    // release after the response move
+    // host release after the response move, log release at completion
     input logic move_entries_free_i,
     input logic [ENTRY_W-1:0] move_entries_free_entry_i,
     input logic [HOST_ID_W-1:0] move_entries_free_host_i,
+    input logic [1:0] complete_entries_log_free_i,
+    input logic [1:0][ENTRY_W-1:0] complete_entries_log_free_entry_i,
 
     // issue read port
     input logic [ENTRY_W-1:0] issue_entries_index_i,
     output opcode_e entries_issue_opcode_o,
     output logic [HOST_ID_W-1:0] entries_issue_host_o,
     output logic [DATA_SLOT_W-1:0] entries_issue_slot_o,
+    output logic [TAG_W-1:0] entries_issue_tag_o,
+    output logic entries_issue_log_o,
 
     // completion read ports, r side then b side
     input logic [1:0][ENTRY_W-1:0] complete_entries_index_i,
@@ -37,6 +43,7 @@ module edg_tracker_entries
     output logic [1:0] entries_complete_is_host_o,
     output logic [1:0] entries_complete_epoch_o,
     output logic [1:0] entries_complete_first_class_o,
+    output logic [LOG_INDEX_W-1:0] entries_complete_log_index_o,
 
     // response move read port
     input logic [ENTRY_W-1:0] move_entries_index_i,
@@ -77,6 +84,9 @@ module edg_tracker_entries
   assign entries_issue_opcode_o = entry_q[issue_entries_index_i].opcode;
   assign entries_issue_host_o = entry_q[issue_entries_index_i].requester[HOST_ID_W-1:0];
   assign entries_issue_slot_o = entry_q[issue_entries_index_i].slot;
+  assign entries_issue_tag_o = entry_q[issue_entries_index_i].tag;
+  assign entries_issue_log_o = (entry_q[issue_entries_index_i].requester ==
+      REQUESTER_ID_W'(NUM_HOSTS));
   assign entries_move_tag_o = entry_q[move_entries_index_i].tag;
   assign entries_move_opcode_o = entry_q[move_entries_index_i].opcode;
 
@@ -91,83 +101,68 @@ module edg_tracker_entries
         entry_q[complete_entries_index_i[side]].first_class;
   end
 
-  // free list, kept for the checker
-  logic [TRACKERS-1:0] free_q;
-  logic [TRACKERS-1:0] free_set;
-  logic [TRACKERS-1:0] free_clear;
+  // a log read returns its ring line index with the data
+  assign entries_complete_log_index_o = {
+    entry_q[complete_entries_index_i[0]].slot, entry_q[complete_entries_index_i[0]].tag
+  };
+
+  // Free entries are kept as a bit vector, so a release from the response move and
+  // two log releases after completion can all land in one cycle. The offer register
+  // holds the lowest free entry, found by a tree of two-way picks.
+  localparam int unsigned LEAVES = 1 << ENTRY_W;
+
+  logic [TRACKERS-1:0] pool_q;
   logic [ENTRY_W-1:0] offer_entry_q;
   logic offer_valid_q;
+  logic offer_load;
+  logic [TRACKERS-1:0] release_set;
+  logic [TRACKERS-1:0] offer_take;
+  logic [2*LEAVES-1:1] node_valid;
+  logic [2*LEAVES-1:1][ENTRY_W-1:0] node_entry;
+  logic pool_any;
+  logic [ENTRY_W-1:0] pool_first;
 
   always_comb begin
-    free_set   = '0;
-    free_clear = '0;
-    if (move_entries_free_i) free_set[move_entries_free_entry_i] = 1'b1;
-    if (arbiter_entries_alloc_i) free_clear[offer_entry_q] = 1'b1;
+    for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
+      node_valid[LEAVES+leaf] = (leaf < TRACKERS) ? pool_q[leaf] : 1'b0;
+      node_entry[LEAVES+leaf] = ENTRY_W'(leaf);
+    end
+    for (int unsigned node = LEAVES - 1; node > 0; node--) begin
+      node_valid[node] = node_valid[2*node] || node_valid[2*node+1];
+      node_entry[node] = node_valid[2*node] ? node_entry[2*node] : node_entry[2*node+1];
+    end
+  end
+
+  assign pool_any   = node_valid[1];
+  assign pool_first = node_entry[1];
+  assign offer_load = arbiter_entries_alloc_i || !offer_valid_q;
+
+  always_comb begin
+    release_set = '0;
+    offer_take  = '0;
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      release_set[e] = (move_entries_free_i && move_entries_free_entry_i == ENTRY_W'(e)) ||
+          (complete_entries_log_free_i[0] && complete_entries_log_free_entry_i[0] == ENTRY_W'(e)) ||
+          (complete_entries_log_free_i[1] && complete_entries_log_free_entry_i[1] == ENTRY_W'(e));
+      offer_take[e] = offer_load && pool_first == ENTRY_W'(e);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q <= '1;
-    end else if (move_entries_free_i || arbiter_entries_alloc_i) begin
-      free_q <= (free_q | free_set) & ~free_clear;
+      pool_q <= '1;
+    end else if (offer_load || (release_set != '0)) begin
+      pool_q <= (pool_q & ~offer_take) | release_set;
     end
   end
-
-  // Every entry is pushed once by the fill counter after reset, so the queue
-  // needs no initial contents. A release in the same cycle goes first and the
-  // fill waits a cycle.
-  localparam int unsigned FILL_W = $clog2(TRACKERS + 1);
-
-  logic [FILL_W-1:0] fill_count_q;
-  logic filling;
-  logic queue_push;
-  logic [ENTRY_W-1:0] queue_push_entry;
-  logic store_push;
-  logic store_pop;
-  logic store_empty;
-  logic [ENTRY_W-1:0] store_head;
-  logic offer_load;
-
-  assign filling = (fill_count_q != FILL_W'(TRACKERS));
-  assign queue_push = move_entries_free_i || filling;
-  assign queue_push_entry = move_entries_free_i ? move_entries_free_entry_i :
-      ENTRY_W'(fill_count_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_count_q <= '0;
-    else if (filling && !move_entries_free_i) fill_count_q <= fill_count_q + 1'b1;
-  end
-
-  // free entry queue behind the offer register
-  assign offer_load = arbiter_entries_alloc_i || !offer_valid_q;
-  assign store_pop  = offer_load && !store_empty;
-  assign store_push = queue_push && !(offer_load && store_empty);
-
-  edg_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(TRACKERS)
-  ) u_free_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (store_push),
-      .push_data_i(queue_push_entry),
-      .pop_i      (store_pop),
-      .head_o     (store_head),
-      .empty_o    (store_empty),
-      // verilator lint_off PINCONNECTEMPTY
-      // every entry is in the queue or the offer register at most once
-      .full_o     (),
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_entry_q <= '0;
       offer_valid_q <= 1'b0;
     end else if (offer_load) begin
-      offer_entry_q <= store_empty ? queue_push_entry : store_head;
-      offer_valid_q <= !store_empty || queue_push;
+      offer_entry_q <= pool_first;
+      offer_valid_q <= pool_any;
     end
   end
 
@@ -204,7 +199,7 @@ module edg_tracker_entries
   logic [SUM_W-1:0] reserve_sum;
 
   always_comb begin
-    reserve_sum = '0;
+    reserve_sum = SUM_W'(regs_entries_log_reserve_i);
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       reserve_sum = reserve_sum + SUM_W'(regs_entries_reserve_i[h]);
     end
@@ -256,7 +251,7 @@ module edg_tracker_entries
     end else begin
       excess_sum_q <= excess_sum;
       headroom_q <= (excess_sum_q < shared_size_q) ? shared_size_q - excess_sum_q : '0;
-      recent_alloc_q <= {recent_alloc_q[RECENT_ALLOCS-2:0], arbiter_entries_alloc_i};
+      recent_alloc_q <= {recent_alloc_q[RECENT_ALLOCS-2:0], host_alloc != '0};
     end
   end
 
@@ -285,12 +280,12 @@ module edg_tracker_entries
         ((used_taken[h] < regs_entries_cap_i[h]) && shared_ok_taken);
   end
 
-  assign offer_next_valid = !offer_load || !store_empty || queue_push;
+  assign offer_next_valid = !offer_load || pool_any;
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       if (host_alloc[h]) entry_ok_d[h] = ok_taken[h];
-      else if (arbiter_entries_alloc_i) entry_ok_d[h] = ok_other[h];
+      else if (host_alloc != '0) entry_ok_d[h] = ok_other[h];
       else entry_ok_d[h] = ok_kept[h];
     end
     if (!offer_next_valid) entry_ok_d = '0;
@@ -302,5 +297,38 @@ module edg_tracker_entries
   end
 
   assign entries_arbiter_entry_ok_o = entry_ok_q;
+
+  // log requester use, judged against its reserve alone
+  logic [TRACKER_COUNT_W-1:0] log_used_q;
+  logic [TRACKER_COUNT_W-1:0] log_used_kept;
+  logic [TRACKER_COUNT_W-1:0] log_used_taken;
+  logic log_alloc;
+  logic log_entry_ok_q;
+
+  assign log_alloc = arbiter_entries_alloc_i &&
+      (arbiter_entries_alloc_requester_i == REQUESTER_ID_W'(NUM_HOSTS));
+  assign log_used_kept = log_used_q - TRACKER_COUNT_W'(complete_entries_log_free_i[0]) -
+      TRACKER_COUNT_W'(complete_entries_log_free_i[1]);
+  assign log_used_taken = log_used_kept + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_used_q <= '0;
+    end else if (log_alloc || (complete_entries_log_free_i != '0)) begin
+      log_used_q <= log_alloc ? log_used_taken : log_used_kept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_entry_ok_q <= 1'b0;
+    end else begin
+      log_entry_ok_q <= offer_next_valid && (log_alloc ?
+          (log_used_taken < regs_entries_log_reserve_i) :
+          (log_used_kept < regs_entries_log_reserve_i));
+    end
+  end
+
+  assign entries_arbiter_log_entry_ok_o = log_entry_ok_q;
 
 endmodule

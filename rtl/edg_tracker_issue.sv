@@ -17,10 +17,14 @@ module edg_tracker_issue
     input opcode_e entries_issue_opcode_i,
     input logic [HOST_ID_W-1:0] entries_issue_host_i,
     input logic [DATA_SLOT_W-1:0] entries_issue_slot_i,
+    input logic [TAG_W-1:0] entries_issue_tag_i,
+    input logic entries_issue_log_i,
 
-    // write data from the host banks
+    // write data from the host banks and the trace ring
     output wdata_read_t tracker_ingress_wdata_read_o,
     input wdata_t [NUM_HOSTS-1:0] ingress_tracker_wdata_i,
+    output log_wdata_read_t tracker_log_wdata_read_o,
+    input wdata_t log_tracker_wdata_i,
 
     // axi4 commands and write data
     output logic pool_mem_awvalid_o,
@@ -49,12 +53,15 @@ module edg_tracker_issue
   localparam int unsigned CAPACITY = QUEUE_DEPTH + 1;
   localparam int unsigned PENDING_W = $clog2(CAPACITY + 1);
   localparam int unsigned AHEAD_W = PENDING_W + 1;
+  localparam int unsigned SOURCES = NUM_HOSTS + 1;
+  localparam int unsigned LOG_SOURCE = NUM_HOSTS;
 
+  // source is one-hot over the host banks and the trace ring
   typedef struct packed {
     logic                   write;
     logic [ENTRY_W-1:0]     entry;
     logic [POOL_LINE_W-1:0] line;
-    logic [HOST_ID_W-1:0]   host;
+    logic [SOURCES-1:0]     source;
     logic                   masked;
   } stage_t;
 
@@ -77,12 +84,27 @@ module edg_tracker_issue
   assign issue_entries_index_o = hazard_tracker_issue_i.entry[ENTRY_W-1:0];
 
   // s1, entry fields read at accept
-  logic   [2:1] stage_valid_q;
+  logic [2:1] stage_valid_q;
   stage_t [2:1] stage_q;
+  logic [SOURCES-1:0] accept_source;
+  logic log_write1_q;
+  logic [LOG_INDEX_W-1:0] log_index1_q;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      accept_source[h] = !entries_issue_log_i && (entries_issue_host_i == HOST_ID_W'(h));
+    end
+    accept_source[LOG_SOURCE] = entries_issue_log_i;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stage_valid_q <= '0;
-    else stage_valid_q <= {stage_valid_q[1], issue_accept};
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+      log_write1_q  <= 1'b0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[1], issue_accept};
+      log_write1_q  <= issue_accept && entries_issue_log_i && (entries_issue_opcode_i != OP_RD);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -91,24 +113,37 @@ module edg_tracker_issue
       stage_q[1].masked <= (entries_issue_opcode_i == OP_WRM);
       stage_q[1].entry  <= hazard_tracker_issue_i.entry[ENTRY_W-1:0];
       stage_q[1].line   <= hazard_tracker_issue_i.line;
-      stage_q[1].host   <= entries_issue_host_i;
+      stage_q[1].source <= accept_source;
+      log_index1_q      <= {entries_issue_slot_i, entries_issue_tag_i};
     end
     if (stage_valid_q[1]) stage_q[2] <= stage_q[1];
   end
 
-  // The bank read goes out in the accept cycle, so its data returns in s2 and the
-  // command enters its skid there.
-  assign tracker_ingress_wdata_read_o.valid = issue_accept && (entries_issue_opcode_i != OP_RD);
-  assign tracker_ingress_wdata_read_o.host  = entries_issue_host_i;
-  assign tracker_ingress_wdata_read_o.slot  = entries_issue_slot_i;
+  // The bank read goes out in the accept cycle and its data returns in s2, where the
+  // command enters its skid. The trace ring answers one cycle after its read, so a
+  // spill line is asked for in s1 and arrives in s2 beside the bank data.
+  assign tracker_ingress_wdata_read_o.valid = issue_accept && (entries_issue_opcode_i != OP_RD) &&
+      !entries_issue_log_i;
+  assign tracker_ingress_wdata_read_o.host = entries_issue_host_i;
+  assign tracker_ingress_wdata_read_o.slot = entries_issue_slot_i;
+  assign tracker_log_wdata_read_o.valid = log_write1_q;
+  assign tracker_log_wdata_read_o.index = log_index1_q;
 
-  // s2, host mux of the returned bank data
+  // s2, and-or select of the returned data
   logic stage_push;
   command_t command2;
   beat_t beat2;
+  logic [WDATA_W-1:0] source_data;
   wdata_t bank_data;
 
-  assign bank_data = ingress_tracker_wdata_i[stage_q[2].host];
+  always_comb begin
+    source_data = log_tracker_wdata_i & {WDATA_W{stage_q[2].source[LOG_SOURCE]}};
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      source_data = source_data | (ingress_tracker_wdata_i[h] & {WDATA_W{stage_q[2].source[h]}});
+    end
+  end
+
+  assign bank_data = wdata_t'(source_data);
   assign stage_push = stage_valid_q[2];
   assign command2.write = stage_q[2].write;
   assign command2.entry = stage_q[2].entry;

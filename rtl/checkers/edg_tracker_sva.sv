@@ -4,23 +4,52 @@ module edg_tracker_sva
     parameter int unsigned NUM_HOSTS = 8,
     parameter int unsigned TRACKERS = 192,
     localparam int unsigned ENTRY_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1,
-    localparam int unsigned STAGING_CREDIT_W = $clog2(STAGING_DEPTH + 1)
+    localparam int unsigned STAGING_CREDIT_W = $clog2(STAGING_DEPTH + 1),
+    localparam int unsigned SOURCES = NUM_HOSTS + 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve_i,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap_i,
+    input logic [TRACKER_COUNT_W-1:0] regs_tracker_log_reserve_i,
 
     // allocation
     input logic [NUM_HOSTS-1:0] tracker_arbiter_entry_ok_o,
+    input logic tracker_arbiter_log_entry_ok_o,
     input logic [TRACKER_ID_W-1:0] tracker_arbiter_free_entry_o,
     input logic arbiter_tracker_alloc_i,
     input logic [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester_i,
-    input logic [TRACKERS-1:0] entry_free,
+    input grant_t arbiter_tracker_grant_i,
+    input logic [TRACKERS-1:0] entry_pool,
+    input logic entry_offer_valid,
+    input logic [ENTRY_W-1:0] entry_offer,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] entry_used,
+    input logic [TRACKER_COUNT_W-1:0] log_used,
     input logic move_free,
     input logic [ENTRY_W-1:0] move_free_entry,
     input logic [HOST_ID_W-1:0] move_free_host,
+    input logic move_valid,
+    input logic [ENTRY_W-1:0] move_entry,
+
+    // completion
+    input logic [1:0] complete_valid,
+    input logic [1:0][ENTRY_W-1:0] complete_entry,
+    input logic [1:0] log_free,
+    input logic [1:0][ENTRY_W-1:0] log_free_entry,
+    input logic [1:0] ready_push,
+    input logic [1:0][ENTRY_W-1:0] ready_entry,
+    input logic buffer_write,
+    input logic [ENTRY_W-1:0] buffer_write_address,
+    input logic buffer_read,
+    input logic [ENTRY_W-1:0] buffer_read_address,
+
+    // trace ring
+    input log_wdata_read_t tracker_log_wdata_read_o,
+    input log_rdata_t tracker_log_rdata_o,
+    input logic tracker_log_write_done_o,
+    input wdata_read_t tracker_ingress_wdata_read_o,
+    input logic select_valid,
+    input logic [SOURCES-1:0] select_source,
 
     // issue
     input logic hazard_tracker_issue_valid,
@@ -68,6 +97,11 @@ module edg_tracker_sva
   // the checker samples the asynchronous reset to disable its properties
   default disable iff (!rst_n);
   // verilator lint_on SYNCASYNCNET
+
+  // entry arrays need not be a power of two deep, so indices are checked against the depth
+  function automatic logic in_range(input logic [ENTRY_W-1:0] entry);
+    return int'(entry) < TRACKERS;
+  endfunction
 
   logic ar_take;
   logic aw_take;
@@ -124,21 +158,35 @@ module edg_tracker_sva
   logic [TRACKERS-1:0] read_out_q;
   logic [TRACKERS-1:0] write_out_q;
   logic [TRACKERS-1:0] completed_q;
+  logic [TRACKERS-1:0] log_q;
+  logic [TRACKERS-1:0] log_write_q;
+  logic [LOG_INDEX_W-1:0] log_index_q[TRACKERS];
   logic [ENTRY_W-1:0] alloc_entry;
+  logic [ENTRY_W-1:0] grant_entry;
   logic [ENTRY_W-1:0] issue_entry;
   logic [ENTRY_W-1:0] ar_entry;
   logic [ENTRY_W-1:0] aw_entry;
   logic [ENTRY_W-1:0] r_entry;
   logic [ENTRY_W-1:0] b_entry;
   logic issue_take;
+  logic log_alloc;
+  logic [TRACKERS-1:0] entry_free;
 
   assign alloc_entry = tracker_arbiter_free_entry_o[ENTRY_W-1:0];
+  assign grant_entry = arbiter_tracker_grant_i.entry[ENTRY_W-1:0];
   assign issue_entry = hazard_tracker_issue_entry[ENTRY_W-1:0];
   assign ar_entry = pool_mem_arid_o[ENTRY_W-1:0];
   assign aw_entry = pool_mem_awid_o[ENTRY_W-1:0];
   assign r_entry = mem_pool_rid_i[ENTRY_W-1:0];
   assign b_entry = mem_pool_bid_i[ENTRY_W-1:0];
   assign issue_take = hazard_tracker_issue_valid && tracker_hazard_issue_ready_o;
+  assign log_alloc = arbiter_tracker_alloc_i &&
+      arbiter_tracker_alloc_requester_i == REQUESTER_ID_W'(NUM_HOSTS);
+
+  always_comb begin
+    entry_free = entry_pool;
+    if (entry_offer_valid) entry_free[entry_offer] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,12 +195,30 @@ module edg_tracker_sva
       read_out_q <= '0;
       write_out_q <= '0;
       completed_q <= '0;
+      log_q <= '0;
+      log_write_q <= '0;
     end else begin
-      if (arbiter_tracker_alloc_i) allocated_q[alloc_entry] <= 1'b1;
+      if (arbiter_tracker_alloc_i) begin
+        allocated_q[alloc_entry] <= 1'b1;
+        log_q[alloc_entry] <= log_alloc;
+      end
+      if (arbiter_tracker_grant_i.valid) begin
+        log_write_q[grant_entry] <= arbiter_tracker_grant_i.header.opcode != OP_RD;
+        log_index_q[grant_entry] <= {
+          arbiter_tracker_grant_i.header.slot, arbiter_tracker_grant_i.header.tag
+        };
+      end
       if (move_free) begin
         allocated_q[move_free_entry] <= 1'b0;
         issued_q[move_free_entry] <= 1'b0;
         completed_q[move_free_entry] <= 1'b0;
+      end
+      for (int side = 0; side < 2; side++) begin
+        if (log_free[side]) begin
+          allocated_q[log_free_entry[side]] <= 1'b0;
+          issued_q[log_free_entry[side]] <= 1'b0;
+          completed_q[log_free_entry[side]] <= 1'b0;
+        end
       end
       if (issue_take) issued_q[issue_entry] <= 1'b1;
       if (ar_take) read_out_q[ar_entry] <= 1'b1;
@@ -169,17 +235,27 @@ module edg_tracker_sva
   end
 
   // allocation
-  a_alloc_host :
+  a_alloc_requester :
   assert property (arbiter_tracker_alloc_i |->
-      arbiter_tracker_alloc_requester_i < REQUESTER_ID_W'(NUM_HOSTS));
+      arbiter_tracker_alloc_requester_i <= REQUESTER_ID_W'(NUM_HOSTS));
   a_free_entry_range :
   assert property (arbiter_tracker_alloc_i |-> tracker_arbiter_free_entry_o < TRACKER_ID_W'(TRACKERS));
   a_free_entry_free :
   assert property (arbiter_tracker_alloc_i |-> !allocated_q[alloc_entry] && entry_free[alloc_entry]);
+  a_offer_outside_pool :
+  assert property (entry_offer_valid |-> in_range(entry_offer) && !entry_pool[entry_offer]);
   a_free_list_shadow :
   assert property (entry_free == ~allocated_q);
   a_nothing_free :
-  assert property (entry_free == '0 |-> tracker_arbiter_entry_ok_o == '0);
+  assert property (entry_free == '0 |->
+      tracker_arbiter_entry_ok_o == '0 && !tracker_arbiter_log_entry_ok_o);
+  a_grant_follows_alloc :
+  assert property (arbiter_tracker_alloc_i |=> arbiter_tracker_grant_i.valid &&
+      grant_entry == $past(
+      alloc_entry
+  ) && arbiter_tracker_grant_i.requester == $past(
+      arbiter_tracker_alloc_requester_i
+  ));
 
   // use counts against the shadow and the cap
   logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] used_model_q;
@@ -216,8 +292,86 @@ module edg_tracker_sva
     assert property (staging_credit[h] <= STAGING_CREDIT_W'(STAGING_DEPTH));
   end
 
+  // log requester use, never above its reserve
+  logic [TRACKER_COUNT_W-1:0] log_used_model_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_used_model_q <= '0;
+    end else begin
+      log_used_model_q <= log_used_model_q + TRACKER_COUNT_W'(log_alloc) -
+          TRACKER_COUNT_W'(log_free[0]) - TRACKER_COUNT_W'(log_free[1]);
+    end
+  end
+
+  a_log_alloc_entry_ok :
+  assert property (log_alloc |-> tracker_arbiter_log_entry_ok_o);
+  a_log_used_model :
+  assert property (log_used == log_used_model_q);
+  a_log_used_reserve :
+  assert property ($stable(
+      regs_tracker_log_reserve_i
+  ) && $past(
+      $stable(regs_tracker_log_reserve_i)
+  ) |-> log_used <= regs_tracker_log_reserve_i);
+
+  // log entries bypass the read-data buffer, the ready lists and staging
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    a_complete_index :
+    assert property (complete_valid[side] |-> in_range(complete_entry[side]));
+    a_log_free :
+    assert property (log_free[side] |-> in_range(
+        log_free_entry[side]
+    ) && log_q[log_free_entry[side]] && allocated_q[log_free_entry[side]] &&
+        completed_q[log_free_entry[side]]);
+    a_log_free_every :
+    assert property (complete_valid[side] && log_q[complete_entry[side]] |=> log_free[side] &&
+        log_free_entry[side] == $past(
+        complete_entry[side]
+    ));
+    a_log_free_only :
+    assert property (log_free[side] |-> $past(complete_valid[side]));
+    a_ready_host_only :
+    assert property (ready_push[side] |-> in_range(ready_entry[side]) && !log_q[ready_entry[side]]);
+  end
+
+  a_move_host_only :
+  assert property (move_free |-> !log_q[move_free_entry]);
+  a_buffer_host_only :
+  assert property (buffer_write |-> in_range(buffer_write_address) && !log_q[buffer_write_address]);
+  a_buffer_read_index :
+  assert property (buffer_read |-> in_range(buffer_read_address));
+  a_move_index :
+  assert property (move_valid |-> in_range(move_entry));
+  a_log_rdata :
+  assert property (tracker_log_rdata_o.valid == log_free[0]);
+  a_log_rdata_index :
+  assert property (tracker_log_rdata_o.valid |->
+      tracker_log_rdata_o.index == log_index_q[log_free_entry[0]]);
+  a_log_write_done :
+  assert property (tracker_log_write_done_o == log_free[1]);
+
+  // spill data is asked of the ring one cycle after the issue, never of a host bank
+  a_log_wdata_read :
+  assert property (issue_take && log_q[issue_entry] && log_write_q[issue_entry] |=>
+      tracker_log_wdata_read_o.valid && tracker_log_wdata_read_o.index == $past(
+      log_index_q[issue_entry]
+  ));
+  a_log_wdata_read_only :
+  assert property (tracker_log_wdata_read_o.valid |-> $past(
+      issue_take && log_q[issue_entry] && log_write_q[issue_entry]
+  ));
+  a_bank_read_host_only :
+  assert property (tracker_ingress_wdata_read_o.valid |-> issue_take && !log_q[issue_entry]);
+  a_select_one_hot :
+  assert property (select_valid |-> $onehot(select_source));
+
   // the second register always matches the link behind the head
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_ready
+    a_ready_index :
+    assert property (ready_listed[h] |-> in_range(ready_head[h]) && in_range(ready_tail[h]));
+    a_ready_second_index :
+    assert property (ready_deep[h] |-> in_range(ready_second[h]));
     a_ready_second :
     assert property (ready_deep[h] |-> ready_listed[h] && ready_head[h] != ready_tail[h] &&
         ready_next[ready_head[h]] == ready_second[h]);
@@ -258,15 +412,39 @@ bind edg_tracker edg_tracker_sva #(
     .rst_n(rst_n),
     .regs_tracker_reserve_i(regs_tracker_reserve_i),
     .regs_tracker_cap_i(regs_tracker_cap_i),
+    .regs_tracker_log_reserve_i(regs_tracker_log_reserve_i),
     .tracker_arbiter_entry_ok_o(tracker_arbiter_entry_ok_o),
+    .tracker_arbiter_log_entry_ok_o(tracker_arbiter_log_entry_ok_o),
     .tracker_arbiter_free_entry_o(tracker_arbiter_free_entry_o),
     .arbiter_tracker_alloc_i(arbiter_tracker_alloc_i),
     .arbiter_tracker_alloc_requester_i(arbiter_tracker_alloc_requester_i),
-    .entry_free(u_entries.free_q),
+    .arbiter_tracker_grant_i(arbiter_tracker_grant_i),
+    .entry_pool(u_entries.pool_q),
+    .entry_offer_valid(u_entries.offer_valid_q),
+    .entry_offer(u_entries.offer_entry_q),
     .entry_used(u_entries.used_q),
+    .log_used(u_entries.log_used_q),
     .move_free(move_free),
     .move_free_entry(move_free_entry),
     .move_free_host(move_free_host),
+    .move_valid(u_ready.move1_valid_q),
+    .move_entry(move_index),
+    .complete_valid(u_complete.beat1_valid_q),
+    .complete_entry(complete_index),
+    .log_free(log_free),
+    .log_free_entry(log_free_entry),
+    .ready_push(ready_push),
+    .ready_entry(ready_entry),
+    .buffer_write(buffer_write),
+    .buffer_write_address(buffer_write_address),
+    .buffer_read(buffer_read),
+    .buffer_read_address(buffer_read_address),
+    .tracker_log_wdata_read_o(tracker_log_wdata_read_o),
+    .tracker_log_rdata_o(tracker_log_rdata_o),
+    .tracker_log_write_done_o(tracker_log_write_done_o),
+    .tracker_ingress_wdata_read_o(tracker_ingress_wdata_read_o),
+    .select_valid(u_issue.stage_valid_q[2] && u_issue.stage_q[2].write),
+    .select_source(u_issue.stage_q[2].source),
     .hazard_tracker_issue_valid(hazard_tracker_issue_i.valid),
     .hazard_tracker_issue_entry(hazard_tracker_issue_i.entry),
     .tracker_hazard_issue_ready_o(tracker_hazard_issue_ready_o),

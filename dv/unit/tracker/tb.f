@@ -1,1 +1,2 @@
+dv/unit/tracker/tb_edg_tracker_bench.sv
 dv/unit/tracker/tb_edg_tracker.sv
