@@ -54,26 +54,26 @@ module edg_arbiter
   localparam int unsigned LOG_REQUESTER = NUM_HOSTS;
 
   // registered eligibility
-  logic [    REQUESTERS-1:0] eligible_q;
-  logic [    REQUESTERS-1:0] first_class_q;
-  logic                      replay_active_q;
-  logic                      strict_q;
-  logic                      logged_q;
-  grant_t                    grant_q;
+  logic   [    REQUESTERS-1:0] eligible_q;
+  logic   [    REQUESTERS-1:0] first_class_q;
+  logic                        replay_active_q;
+  logic                        strict_q;
+  logic                        logged_q;
+  grant_t                      grant_q;
 
   // pick
-  logic [    REQUESTERS-1:0] pick_live_ok;
-  logic [    REQUESTERS-1:0] pick_candidate;
-  logic [    REQUESTERS-1:0] first_grant;
-  logic                      first_valid;
-  logic [    REQUESTERS-1:0] second_grant;
-  logic                      second_valid;
-  logic [    REQUESTERS-1:0] pick;
-  logic                      pick_valid;
-  logic [REQUESTER_ID_W-1:0] pick_requester;
-  logic [     NUM_HOSTS-1:0] host_pick;
-  logic                      host_picked;
-  logic                      second_pick;
+  logic   [    REQUESTERS-1:0] pick_live_ok;
+  logic   [    REQUESTERS-1:0] pick_candidate;
+  logic   [    REQUESTERS-1:0] first_grant;
+  logic                        first_valid;
+  logic   [    REQUESTERS-1:0] second_grant;
+  logic                        second_valid;
+  logic   [    REQUESTERS-1:0] pick;
+  logic                        pick_valid;
+  logic   [REQUESTER_ID_W-1:0] pick_requester;
+  logic   [     NUM_HOSTS-1:0] host_pick;
+  logic                        host_picked;
+  logic                        second_pick;
 
   // entry_ok and the log request already count last cycle's grant, so they are applied at the
   // pick. Registering them again would let one allocation too many, or a stale request, through.
@@ -169,15 +169,15 @@ module edg_arbiter
   // capture rule, start drain and young heads
   // The ring and record fields of the command belong to the trace logger.
   /* verilator lint_off UNUSEDSIGNAL */
-  trace_channel_command_t                command;
+  trace_channel_command_t                                  command;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_HOSTS-1:0]                  head_valid;
-  logic [NUM_HOSTS-1:0][POOL_LINE_W-1:0] head_line;
-  logic [NUM_HOSTS-1:0][     TIME_W-1:0] head_arrival;
-  logic                                  commit_host;
-  logic [NUM_HOSTS-1:0]                  capture_ok;
-  logic                                  capture_strict;
-  logic                                  capture_logged;
+  logic                   [NUM_HOSTS-1:0]                  head_valid;
+  logic                   [NUM_HOSTS-1:0][POOL_LINE_W-1:0] head_line;
+  logic                   [NUM_HOSTS-1:0][     TIME_W-1:0] head_arrival;
+  logic                                                    commit_host;
+  logic                   [NUM_HOSTS-1:0]                  capture_ok;
+  logic                                                    capture_strict;
+  logic                                                    capture_logged;
 
   assign command = trace_arbiter_command_i;
 

@@ -289,9 +289,9 @@ module edg_hazard
   assign issue_entry = wake_pop ? wake_head : order_head;
 
   // strict issue
-  // Every woken entry was committed after the strict entries still in the order list, so the
-  // wake list waits until the youngest of them has issued. The span counts the order list
-  // from its head to that entry.
+  // The drain at the start of a capture leaves no live entry in flight, so every woken entry
+  // was committed after the strict entries still in the order list. The wake list waits until
+  // the youngest of them has issued. The span counts the order list from its head to it.
   logic [TRACKER_COUNT_W-1:0] strict_span_q;
   logic [TRACKER_COUNT_W-1:0] order_count_next;
 

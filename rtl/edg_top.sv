@@ -386,7 +386,8 @@ module edg_top
     end
 
     edg_arbiter #(
-        .NUM_HOSTS(NUM_HOSTS)
+        .NUM_HOSTS(NUM_HOSTS),
+        .TRACKERS (TRACKERS)
     ) u_arbiter (
         .clk                              (clk),
         .rst_n                            (rst_sync_n),

@@ -1,39 +1,54 @@
 module edg_arbiter_sva
   import edg_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS = 8
+    parameter  int unsigned NUM_HOSTS = 8,
+    parameter  int unsigned TRACKERS  = 192,
+    localparam int unsigned BUCKETS   = 2048,
+    localparam int unsigned BUCKET_W  = $clog2(BUCKETS)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input queue_head_t [     NUM_HOSTS-1:0] ingress_arbiter_head_i,
-    input logic        [     NUM_HOSTS-1:0] arbiter_ingress_pop_o,
-    input logic        [     NUM_HOSTS-1:0] qos_arbiter_min_ok_i,
-    input logic        [     NUM_HOSTS-1:0] qos_arbiter_max_ok_i,
-    input logic        [     NUM_HOSTS-1:0] tracker_arbiter_entry_ok_i,
-    input logic                             tracker_arbiter_log_entry_ok_i,
-    input logic        [  TRACKER_ID_W-1:0] tracker_arbiter_free_entry_i,
-    input logic                             hazard_arbiter_ready_i,
-    input logic        [               1:0] tracker_arbiter_second_done_i,
-    input logic        [    INFLIGHT_W-1:0] regs_arbiter_inflight_limit_i,
-    input logic                             log_arbiter_request_i,
-    input logic                             log_arbiter_urgent_i,
-    input logic                             log_arbiter_hold_i,
-    input header_t                          log_arbiter_header_i,
-    input logic                             arbiter_log_grant_o,
-    input logic                             replay_arbiter_active_i,
-    input logic                             replay_arbiter_valid_i,
-    input logic        [     HOST_ID_W-1:0] replay_arbiter_host_i,
-    input opcode_e                          replay_arbiter_opcode_i,
-    input logic        [   POOL_LINE_W-1:0] replay_arbiter_line_i,
-    input logic                             arbiter_replay_grant_o,
-    input logic                             arbiter_tracker_alloc_o,
-    input logic        [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester_o,
-    input grant_t                           arbiter_grant_o,
-    input logic        [       NUM_HOSTS:0] pick_candidate,
-    input logic        [       NUM_HOSTS:0] first_class_q,
-    input logic        [       NUM_HOSTS:0] pick,
-    input logic                             first_valid,
-    input logic        [    INFLIGHT_W-1:0] inflight_q
+    input logic clk,
+    input logic rst_n,
+    input queue_head_t [NUM_HOSTS-1:0] ingress_arbiter_head_i,
+    input logic [NUM_HOSTS-1:0] arbiter_ingress_pop_o,
+    input logic [NUM_HOSTS-1:0] qos_arbiter_min_ok_i,
+    input logic [NUM_HOSTS-1:0] qos_arbiter_max_ok_i,
+    input logic [NUM_HOSTS-1:0] tracker_arbiter_entry_ok_i,
+    input logic tracker_arbiter_log_entry_ok_i,
+    input logic [TRACKER_ID_W-1:0] tracker_arbiter_free_entry_i,
+    input logic hazard_arbiter_ready_i,
+    input logic [1:0] tracker_arbiter_second_done_i,
+    input logic [INFLIGHT_W-1:0] regs_arbiter_inflight_limit_i,
+    input logic log_arbiter_request_i,
+    input logic log_arbiter_urgent_i,
+    input logic log_arbiter_hold_i,
+    input header_t log_arbiter_header_i,
+    input logic arbiter_log_grant_o,
+    input logic replay_arbiter_active_i,
+    input logic replay_arbiter_valid_i,
+    input logic [HOST_ID_W-1:0] replay_arbiter_host_i,
+    input opcode_e replay_arbiter_opcode_i,
+    input logic [POOL_LINE_W-1:0] replay_arbiter_line_i,
+    input logic arbiter_replay_grant_o,
+    input logic arbiter_tracker_alloc_o,
+    input logic [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester_o,
+    input grant_t arbiter_grant_o,
+    input logic [NUM_HOSTS:0] pick_candidate,
+    input logic [NUM_HOSTS:0] first_class_q,
+    input logic [NUM_HOSTS:0] pick,
+    input logic first_valid,
+    input logic [INFLIGHT_W-1:0] inflight_q,
+    input logic [TIME_W-1:0] regs_arbiter_time_i,
+    input trace_channel_command_t trace_arbiter_command_i,
+    input complete_t [1:0] tracker_arbiter_complete_i,
+    input logic [SEQ_W-1:0] arbiter_log_next_seq_o,
+    input logic bucket_raise,
+    input logic [BUCKET_W-1:0] bucket_raised,
+    input logic [1:0] bucket_drop,
+    input logic [1:0][BUCKET_W-1:0] bucket_dropped,
+    input logic [1:0] bucket_fill[BUCKETS],
+    input logic prior_raise,
+    input logic [1:0] prior_drop,
+    input logic [TRACKER_COUNT_W-1:0] prior_count
 );
 
   localparam int unsigned REQUESTERS = NUM_HOSTS + 1;
@@ -269,6 +284,123 @@ module edg_arbiter_sva
   assert property (arbiter_grant_o.valid && !arbiter_grant_o.first_class |->
                    inflight_qq < limit_qq);
 
+  // capture rule, drain and young heads
+  logic                   rule;
+  logic                   rule_q;
+  logic                   rule_qq;
+  logic                   young_hold_q;
+  logic                   capturing_q;
+  logic [     TIME_W-1:0] time_q;
+  logic [   TRACKERS-1:0] strict_busy_q;
+  logic [   TRACKERS-1:0] host_busy_q;
+  logic [   TRACKERS-1:0] host_busy_d;
+  logic [   TRACKERS-1:0] prior_busy_q;
+  logic                   start_q;
+  logic [POOL_LINE_W-1:0] entry_line_q  [TRACKERS];
+  logic [   TRACKERS-1:0] completing;
+  logic                   strict_match;
+  logic                   grant_host;
+
+  assign rule = trace_arbiter_command_i.capturing || trace_arbiter_command_i.start ||
+      replay_arbiter_active_i;
+  assign grant_host = arbiter_grant_o.valid && (arbiter_grant_o.requester != LOG_ID);
+
+  always_comb begin
+    completing = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (tracker_arbiter_complete_i[k].valid) begin
+        completing[tracker_arbiter_complete_i[k].entry] = 1'b1;
+      end
+    end
+    strict_match = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (strict_busy_q[i] && (entry_line_q[i] == arbiter_grant_o.header.line)) begin
+        strict_match = 1'b1;
+      end
+    end
+  end
+
+  // host commands committed before the last start, the pick of the start cycle included
+  always_comb begin
+    host_busy_d = host_busy_q & ~completing;
+    if (grant_host) host_busy_d[arbiter_grant_o.entry] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_q        <= 1'b0;
+      rule_qq       <= 1'b0;
+      young_hold_q  <= 1'b0;
+      capturing_q   <= 1'b0;
+      time_q        <= '0;
+      strict_busy_q <= '0;
+      host_busy_q   <= '0;
+      prior_busy_q  <= '0;
+      start_q       <= 1'b0;
+    end else begin
+      rule_q        <= rule;
+      rule_qq       <= rule_q;
+      young_hold_q  <= trace_arbiter_command_i.hold_young;
+      capturing_q   <= trace_arbiter_command_i.capturing && !trace_arbiter_command_i.stop;
+      time_q        <= regs_arbiter_time_i;
+      strict_busy_q <= strict_busy_q & ~completing;
+      host_busy_q   <= host_busy_d;
+      start_q       <= trace_arbiter_command_i.start;
+      if (grant_host) strict_busy_q[arbiter_grant_o.entry] <= arbiter_grant_o.strict;
+      if (trace_arbiter_command_i.start) begin
+        prior_busy_q <= host_busy_d;
+      end else begin
+        prior_busy_q <= prior_busy_q & ~completing;
+        if (grant_host && start_q) prior_busy_q[arbiter_grant_o.entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_host) entry_line_q[arbiter_grant_o.entry] <= arbiter_grant_o.header.line;
+  end
+
+  a_strict_line_free :
+  assert property (grant_host && arbiter_grant_o.strict |-> !strict_match);
+  a_strict_flag :
+  assert property (arbiter_grant_o.valid |-> arbiter_grant_o.strict == (grant_host && rule_qq));
+  a_logged_strict :
+  assert property (arbiter_grant_o.valid && arbiter_grant_o.logged |->
+                   grant_host && arbiter_grant_o.strict);
+  a_logged_capturing :
+  assert property (arbiter_grant_o.valid && arbiter_grant_o.logged |-> capturing_q);
+  a_next_seq :
+  assert property (arbiter_log_next_seq_o == expected_seq_q + SEQ_W'(host_grant));
+
+  // no host grant while a command committed before the start is in flight
+  a_drain_prior :
+  assert property (trace_arbiter_command_i.capturing && !trace_arbiter_command_i.start &&
+                   arbiter_ingress_pop_o != '0 |-> prior_busy_q == '0);
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rule
+    a_rule_no_repeat :
+    assert property (rule_q && arbiter_ingress_pop_o[h] |-> !pop_q[h]);
+
+    // age at the pick, on a time base that counted through the cycle before
+    a_hold_age :
+    assert property (young_hold_q && arbiter_ingress_pop_o[h] && (regs_arbiter_time_i == time_q + 1'b1)
+                     |-> (regs_arbiter_time_i[15:0] -
+                          ingress_arbiter_head_i[h].header.arrival[15:0]) >= 16'(CUT_HOLD));
+  end
+
+  // bucket counts hold at most three entries and never fall below zero
+  a_bucket_no_overflow :
+  assert property (bucket_raise |-> bucket_fill[bucket_raised] != 2'd3);
+  a_bucket_no_underflow :
+  assert property ((bucket_drop[0] |-> bucket_fill[bucket_dropped[0]] != 2'd0) and
+                   (bucket_drop[1] |-> bucket_fill[bucket_dropped[1]] != 2'd0) and
+                   (bucket_drop == 2'b11 && bucket_dropped[0] == bucket_dropped[1] |->
+                    bucket_fill[bucket_dropped[0]] >= 2'd2));
+  a_prior_no_underflow :
+  assert property (32'(prior_drop[0]) + 32'(prior_drop[1]) <= 32'(prior_count));
+  a_prior_no_overflow :
+  assert property (prior_raise |-> 32'(prior_count) < TRACKERS);
+
   // coverage
   c_back_to_back :
   cover property ((arbiter_ingress_pop_o & pop_q) != '0);
@@ -280,11 +412,18 @@ module edg_arbiter_sva
   cover property (arbiter_replay_grant_o);
   c_inflight_full :
   cover property (inflight_q == regs_arbiter_inflight_limit_i);
+  c_strict_grant :
+  cover property (grant_host && arbiter_grant_o.strict);
+  c_logged_grant :
+  cover property (arbiter_grant_o.valid && arbiter_grant_o.logged);
+  c_bucket_shared :
+  cover property (bucket_raise && bucket_fill[bucket_raised] != 2'd0);
 
 endmodule
 
 bind edg_arbiter edg_arbiter_sva #(
-    .NUM_HOSTS(NUM_HOSTS)
+    .NUM_HOSTS(NUM_HOSTS),
+    .TRACKERS (TRACKERS)
 ) u_arbiter_sva (
     .clk                              (clk),
     .rst_n                            (rst_n),
@@ -316,5 +455,17 @@ bind edg_arbiter edg_arbiter_sva #(
     .first_class_q                    (first_class_q),
     .pick                             (pick),
     .first_valid                      (first_valid),
-    .inflight_q                       (inflight_q)
+    .inflight_q                       (inflight_q),
+    .regs_arbiter_time_i              (regs_arbiter_time_i),
+    .trace_arbiter_command_i          (trace_arbiter_command_i),
+    .tracker_arbiter_complete_i       (tracker_arbiter_complete_i),
+    .arbiter_log_next_seq_o           (arbiter_log_next_seq_o),
+    .bucket_raise                     (u_capture.u_inflight.grant_counted),
+    .bucket_raised                    (u_capture.u_inflight.grant_bucket),
+    .bucket_drop                      (u_capture.u_inflight.drop_counted_q),
+    .bucket_dropped                   (u_capture.u_inflight.drop_bucket_q),
+    .bucket_fill                      (u_capture.u_inflight.bucket_fill_q),
+    .prior_raise                      (u_capture.commit_valid_i),
+    .prior_drop                       (u_capture.u_inflight.drop_host_q),
+    .prior_count                      (u_capture.u_inflight.host_count_q)
 );

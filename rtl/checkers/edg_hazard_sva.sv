@@ -4,34 +4,44 @@ module edg_hazard_sva
     parameter  int unsigned TRACKERS = 192,
     localparam int unsigned INDEX_W  = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      arbiter_hazard_grant_valid_i,
-    input logic      [TRACKER_ID_W-1:0]              arbiter_hazard_grant_entry_i,
-    input logic      [ POOL_LINE_W-1:0]              arbiter_hazard_grant_line_i,
-    input logic                                      pipe_match_h1,
-    input logic                                      order_turn,
-    input complete_t [             1:0]              tracker_hazard_complete_i,
-    input issue_t                                    hazard_tracker_issue_o,
-    input logic                                      tracker_hazard_issue_ready_i,
-    input logic      [    TRACKERS-1:0]              entry_valid_q,
-    input logic      [    TRACKERS-1:0]              entry_youngest_q,
-    input logic      [    TRACKERS-1:0]              entry_waiting_q,
-    input logic      [    TRACKERS-1:0]              successor_valid_q,
-    input logic      [ POOL_LINE_W-1:0]              entry_line_q                [TRACKERS],
-    input logic      [     INDEX_W-1:0]              successor_entry_q           [TRACKERS],
-    input logic                                      request_h2_valid_q,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         arbiter_hazard_grant_valid_i,
+    input logic      [   TRACKER_ID_W-1:0]              arbiter_hazard_grant_entry_i,
+    input logic      [    POOL_LINE_W-1:0]              arbiter_hazard_grant_line_i,
+    input logic                                         pipe_match_h1,
+    input logic                                         order_turn,
+    input complete_t [                1:0]              tracker_hazard_complete_i,
+    input issue_t                                       hazard_tracker_issue_o,
+    input logic                                         tracker_hazard_issue_ready_i,
+    input logic      [       TRACKERS-1:0]              entry_valid_q,
+    input logic      [       TRACKERS-1:0]              entry_youngest_q,
+    input logic      [       TRACKERS-1:0]              entry_waiting_q,
+    input logic      [       TRACKERS-1:0]              successor_valid_q,
+    input logic      [    POOL_LINE_W-1:0]              entry_line_q                 [TRACKERS],
+    input logic      [        INDEX_W-1:0]              successor_entry_q            [TRACKERS],
+    input logic                                         request_h2_valid_q,
     // only the index bits are compared, because entries are below TRACKERS
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic      [TRACKER_ID_W-1:0]              request_h2_entry_q,
+    input logic      [   TRACKER_ID_W-1:0]              request_h2_entry_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [    TRACKERS-1:0]              predecessor_h2_q,
-    input logic      [             1:0]              woken_valid_q,
-    input logic      [             1:0][INDEX_W-1:0] woken_entry_q,
-    input logic                                      order_valid,
-    input logic      [     INDEX_W-1:0]              order_tail,
-    input logic      [             1:0]              wake_link_valid,
-    input logic      [             1:0][INDEX_W-1:0] wake_link_index
+    input logic      [       TRACKERS-1:0]              predecessor_h2_q,
+    input logic      [                1:0]              woken_valid_q,
+    input logic      [                1:0][INDEX_W-1:0] woken_entry_q,
+    input logic                                         order_valid,
+    input logic      [        INDEX_W-1:0]              order_tail,
+    input logic      [                1:0]              wake_link_valid,
+    input logic      [                1:0][INDEX_W-1:0] wake_link_index,
+    input logic                                         arbiter_hazard_grant_strict_i,
+    input logic      [       TRACKERS-1:0]              predecessor_h1,
+    input logic                                         request_h2_strict_q,
+    input logic                                         linked_h2,
+    input logic      [TRACKER_COUNT_W-1:0]              strict_span_q,
+    input logic      [TRACKER_COUNT_W-1:0]              order_count,
+    input logic      [        INDEX_W-1:0]              order_head,
+    input logic                                         wake_valid,
+    input logic                                         wake_pop,
+    input logic                                         order_pop
 );
 
   // The assertions are disabled through a copy of the reset, because the linter reports a
@@ -154,6 +164,48 @@ module edg_hazard_sva
     end
   end
 
+  // commit order of every entry, and the strict ones not yet issued
+  logic [31:0] commit_count_q;
+  logic [31:0] commit_number_q[TRACKERS];
+  logic [TRACKERS-1:0] strict_waiting_q;
+  logic [TRACKERS-1:0] grant_hit;
+  logic issue_passes_strict;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      grant_hit[i] = arbiter_hazard_grant_valid_i &&
+          (arbiter_hazard_grant_entry_i == TRACKER_ID_W'(i));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_count_q   <= '0;
+      strict_waiting_q <= '0;
+    end else begin
+      if (arbiter_hazard_grant_valid_i) commit_count_q <= commit_count_q + 1'b1;
+      strict_waiting_q <= (strict_waiting_q & ~issue_hit) |
+          (arbiter_hazard_grant_strict_i ? grant_hit : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (grant_hit[i]) commit_number_q[i] <= commit_count_q;
+    end
+  end
+
+  always_comb begin
+    issue_passes_strict = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (issue_fire && strict_waiting_q[i] &&
+          (INDEX_W'(i) != hazard_tracker_issue_o.entry[INDEX_W-1:0]) &&
+          (commit_number_q[i] < commit_number_q[hazard_tracker_issue_o.entry[INDEX_W-1:0]])) begin
+        issue_passes_strict = 1'b1;
+      end
+    end
+  end
+
   // inputs
   a_grant_entry_range :
   assert property (@(posedge clk) disable iff (checker_off)
@@ -185,6 +237,33 @@ module edg_hazard_sva
   assert property (@(posedge clk) disable iff (checker_off)
     tracker_hazard_complete_i[1].valid |->
       issued_q[tracker_hazard_complete_i[1].entry[INDEX_W-1:0]]);
+
+  // strict entries never chain, because the capture rule keeps their lines out of flight
+  a_strict_no_predecessor :
+  assert property (@(posedge clk) disable iff (checker_off)
+    arbiter_hazard_grant_valid_i && arbiter_hazard_grant_strict_i |-> predecessor_h1 == '0);
+
+  a_strict_not_linked :
+  assert property (@(posedge clk) disable iff (checker_off)
+    request_h2_valid_q && request_h2_strict_q |-> !linked_h2);
+
+  // strict issue: commit order, and nothing passes an earlier strict entry
+  a_issue_after_strict :
+  assert property (@(posedge clk) disable iff (checker_off) !issue_passes_strict);
+
+  a_strict_span_in_list :
+  assert property (@(posedge clk) disable iff (checker_off) strict_span_q <= order_count);
+
+  a_strict_wake_closed :
+  assert property (@(posedge clk) disable iff (checker_off) strict_span_q != '0 |-> !wake_pop);
+
+  a_order_head_ready :
+  assert property (@(posedge clk) disable iff (checker_off)
+    order_valid |-> !entry_waiting_q[order_head]);
+
+  a_order_progress :
+  assert property (@(posedge clk) disable iff (checker_off)
+    strict_span_q != '0 && hazard_tracker_issue_o.valid == 1'b0 |-> order_pop);
 
   // cam
   a_youngest_unique :
@@ -274,34 +353,47 @@ module edg_hazard_sva
   c_order_turn :
   cover property (@(posedge clk) disable iff (checker_off) order_turn);
 
+  c_strict_holds_wake :
+  cover property (@(posedge clk) disable iff (checker_off) strict_span_q != '0 && wake_valid);
+
 endmodule
 
 bind edg_hazard edg_hazard_sva #(
     .TRACKERS(TRACKERS)
 ) u_edg_hazard_sva (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .arbiter_hazard_grant_valid_i(arbiter_hazard_grant_i.valid),
-    .arbiter_hazard_grant_entry_i(arbiter_hazard_grant_i.entry),
-    .arbiter_hazard_grant_line_i (arbiter_hazard_grant_i.header.line),
-    .pipe_match_h1               (pipe_match_h1),
-    .order_turn                  (order_turn),
-    .tracker_hazard_complete_i   (tracker_hazard_complete_i),
-    .hazard_tracker_issue_o      (hazard_tracker_issue_o),
-    .tracker_hazard_issue_ready_i(tracker_hazard_issue_ready_i),
-    .entry_valid_q               (entry_valid_q),
-    .entry_youngest_q            (entry_youngest_q),
-    .entry_waiting_q             (entry_waiting_q),
-    .successor_valid_q           (successor_valid_q),
-    .entry_line_q                (entry_line_q),
-    .successor_entry_q           (successor_entry_q),
-    .request_h2_valid_q          (request_h2_valid_q),
-    .request_h2_entry_q          (request_h2_entry_q),
-    .predecessor_h2_q            (predecessor_h2_q),
-    .woken_valid_q               (woken_valid_q),
-    .woken_entry_q               (woken_entry_q),
-    .order_valid                 (order_valid),
-    .order_tail                  (order_tail),
-    .wake_link_valid             (wake_link_valid),
-    .wake_link_index             (wake_link_index)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .arbiter_hazard_grant_valid_i (arbiter_hazard_grant_i.valid),
+    .arbiter_hazard_grant_entry_i (arbiter_hazard_grant_i.entry),
+    .arbiter_hazard_grant_line_i  (arbiter_hazard_grant_i.header.line),
+    .pipe_match_h1                (pipe_match_h1),
+    .order_turn                   (order_turn),
+    .tracker_hazard_complete_i    (tracker_hazard_complete_i),
+    .hazard_tracker_issue_o       (hazard_tracker_issue_o),
+    .tracker_hazard_issue_ready_i (tracker_hazard_issue_ready_i),
+    .entry_valid_q                (entry_valid_q),
+    .entry_youngest_q             (entry_youngest_q),
+    .entry_waiting_q              (entry_waiting_q),
+    .successor_valid_q            (successor_valid_q),
+    .entry_line_q                 (entry_line_q),
+    .successor_entry_q            (successor_entry_q),
+    .request_h2_valid_q           (request_h2_valid_q),
+    .request_h2_entry_q           (request_h2_entry_q),
+    .predecessor_h2_q             (predecessor_h2_q),
+    .woken_valid_q                (woken_valid_q),
+    .woken_entry_q                (woken_entry_q),
+    .order_valid                  (order_valid),
+    .order_tail                   (order_tail),
+    .wake_link_valid              (wake_link_valid),
+    .wake_link_index              (wake_link_index),
+    .arbiter_hazard_grant_strict_i(arbiter_hazard_grant_i.strict),
+    .predecessor_h1               (predecessor_h1),
+    .request_h2_strict_q          (request_h2_strict_q),
+    .linked_h2                    (linked_h2),
+    .strict_span_q                (strict_span_q),
+    .order_count                  (order_count),
+    .order_head                   (order_head),
+    .wake_valid                   (wake_valid),
+    .wake_pop                     (wake_pop),
+    .order_pop                    (order_pop)
 );

@@ -1,7 +1,30 @@
 package edg_arbiter_model_pkg;
 
   localparam int MAX_REQUESTERS = 16;
+  localparam int MAX_ENTRIES = 256;
   localparam int NONE = -1;
+
+  // capture rule figures
+  localparam int BUCKET_BITS = 11;
+  localparam int HOLD_AGE = 8;
+  localparam int FLUSH_CYCLES = 2;
+  localparam int SETTLE_CYCLES = 4;
+  localparam longint unsigned TIME_MASK = (64'd1 << 48) - 1;
+
+  typedef enum {
+    DRAIN_DONE,
+    DRAIN_FLUSH,
+    DRAIN_PRECUT
+  } drain_t;
+
+  // hash bucket of a pool line: its 11-bit fields from bit 0 up, folded by XOR
+  function automatic int unsigned bucket_of(longint unsigned line);
+    int unsigned bucket = 0;
+    for (int field = 0; field < 4; field++) begin
+      bucket ^= int'((line >> (field * BUCKET_BITS)) & ((1 << BUCKET_BITS) - 1));
+    end
+    return bucket;
+  endfunction
 
   // what the arbiter sees in one cycle
   typedef struct {
@@ -25,7 +48,27 @@ package edg_arbiter_model_pkg;
     int unsigned     replay_host;
     int unsigned     replay_opcode;
     longint unsigned replay_line;
+    longint unsigned head_arrival[MAX_REQUESTERS];
+    longint unsigned time_now;
+    bit              capturing;
+    bit              start;
+    bit              stop;
+    bit              hold_young;
+    longint unsigned cut;
+    bit              complete_valid[2];
+    int unsigned     complete_entry[2];
+    int unsigned     free_entry;
   } cycle_t;
+
+  // a committed command as the capture rule sees it
+  typedef struct {
+    bit              busy;
+    bit              host;
+    bit              strict;
+    longint unsigned line;
+    int              pick_cycle;
+    int              done_cycle;
+  } entry_t;
 
   // reference arbiter of one channel: nine requesters, the log requester last
   class edg_arbiter_model;
@@ -38,6 +81,18 @@ package edg_arbiter_model_pkg;
     bit first_class[MAX_REQUESTERS];
     bit replay_active_previous;
     int inflight;
+
+    // capture rule, drain and flags registered for the pick
+    int cycle;
+    entry_t entries[MAX_ENTRIES];
+    bit strict_next;
+    bit logged_next;
+    drain_t drain;
+    int since_start;
+    bit head_kept[MAX_REQUESTERS];
+    bit head_precut[MAX_REQUESTERS];
+    bit picked_host_previous;
+    longint unsigned picked_line_previous;
 
     // round robin positions and deficits
     int first_start;
@@ -61,6 +116,21 @@ package edg_arbiter_model_pkg;
       end
       replay_active_previous = 0;
       inflight = 0;
+      cycle = 0;
+      foreach (entries[e]) begin
+        entries[e].busy = 0;
+        entries[e].done_cycle = NONE;
+      end
+      strict_next = 0;
+      logged_next = 0;
+      drain = DRAIN_DONE;
+      since_start = 0;
+      foreach (head_kept[h]) begin
+        head_kept[h]   = 0;
+        head_precut[h] = 0;
+      end
+      picked_host_previous = 0;
+      picked_line_previous = 0;
       first_start = 0;
       zero_start = 0;
       turn_holder = NONE;
@@ -155,13 +225,102 @@ package edg_arbiter_model_pkg;
                                             in.replay_host == h &&
                                             in.head_opcode[h] == in.replay_opcode &&
                                             in.head_line[h] == in.replay_line);
-        eligible[h] = head_ok && gate_ok && in.max_ok[h] && in.hazard_ready && !in.log_hold &&
-            (in.min_ok[h] || room);
+        eligible[h] = head_ok && gate_ok && capture_ok(in, h, picked) && in.max_ok[h] &&
+            in.hazard_ready && !in.log_hold && (in.min_ok[h] || room);
         first_class[h] = in.min_ok[h];
       end
+      capture_commit(in, picked);
       eligible[log_id] = in.hazard_ready && (in.log_urgent || room);
       first_class[log_id] = in.log_urgent;
       replay_active_previous = in.replay_active;
+      cycle++;
+    endfunction
+
+    function bit rule_on(const ref cycle_t in);
+      return in.capturing || in.start || in.replay_active;
+    endfunction
+
+    // a command stops counting two cycles after its completion is reported
+    function bit counted(int e, bit strict);
+      if (!entries[e].busy || !entries[e].host || entries[e].strict != strict) return 0;
+      if (entries[e].pick_cycle > cycle - 2) return 0;
+      return entries[e].done_cycle == NONE || entries[e].done_cycle > cycle - 2;
+    endfunction
+
+    // the line of a head is reported in flight when it equals the line of this cycle's or the
+    // last cycle's host pick, or when its bucket holds a command committed under the rule
+    function bit reported_in_flight(longint unsigned line, int picked, const ref cycle_t in);
+      if (picked != NONE && picked != log_id && in.head_line[picked] == line) return 1;
+      if (picked_host_previous && picked_line_previous == line) return 1;
+      foreach (entries[e]) begin
+        if (counted(e, 1) && bucket_of(entries[e].line) == bucket_of(line)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit host_in_flight();
+      foreach (entries[e]) begin
+        if (counted(e, 0) || counted(e, 1)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit capture_ok(const ref cycle_t in, int h, int picked);
+      bit ok = 1;
+      longint unsigned age;
+      if (rule_on(in)) begin
+        // the line of the entry behind a picked head is not known in time
+        if (picked == h) ok = 0;
+        else if (reported_in_flight(in.head_line[h], picked, in)) ok = 0;
+      end
+      age = (in.time_now - in.head_arrival[h]) & 64'hffff;
+      // the arrival of the entry behind a picked head is not known in time either
+      if (in.hold_young && (age < HOLD_AGE - 1 || picked == h)) ok = 0;
+      if (in.start || (in.capturing && drain == DRAIN_FLUSH)) ok = 0;
+      if (in.capturing && drain == DRAIN_PRECUT && !(head_kept[h] && head_precut[h])) ok = 0;
+      return ok;
+    endfunction
+
+    // drain steps, the flags of the next pick and the commands in flight
+    function void capture_commit(const ref cycle_t in, int picked);
+      bit strict_pick = strict_next;
+      bit flush_over = since_start >= FLUSH_CYCLES && !host_in_flight();
+      bit precut_over = since_start >= SETTLE_CYCLES;
+      drain_t drain_next = drain;
+      for (int h = 0; h < hosts; h++) begin
+        if (in.head_valid[h] && !(head_kept[h] && !head_precut[h])) precut_over = 0;
+      end
+      if (in.stop) drain_next = DRAIN_DONE;
+      else if (in.start) drain_next = DRAIN_FLUSH;
+      else if (drain == DRAIN_FLUSH && flush_over) drain_next = DRAIN_PRECUT;
+      else if (drain == DRAIN_PRECUT && precut_over) drain_next = DRAIN_DONE;
+
+      strict_next = rule_on(in);
+      logged_next = in.capturing && !in.start && !in.stop && drain == DRAIN_DONE;
+      drain = drain_next;
+      if (in.start) since_start = 1;
+      else if (since_start < SETTLE_CYCLES) since_start++;
+
+      for (int h = 0; h < hosts; h++) begin
+        head_kept[h]   = in.head_valid[h] && picked != h;
+        head_precut[h] = (((in.head_arrival[h] - in.cut) & TIME_MASK) >> 47) != 0;
+      end
+      picked_host_previous = picked != NONE && picked != log_id;
+      picked_line_previous = picked_host_previous ? in.head_line[picked] : 0;
+
+      for (int k = 0; k < 2; k++) begin
+        if (in.complete_valid[k]) entries[in.complete_entry[k]].done_cycle = cycle;
+      end
+      if (picked != NONE) begin
+        entry_t entry;
+        entry.busy = 1;
+        entry.host = picked != log_id;
+        entry.strict = entry.host && strict_pick;
+        entry.line = entry.host ? in.head_line[picked] : 0;
+        entry.pick_cycle = cycle;
+        entry.done_cycle = NONE;
+        entries[in.free_entry] = entry;
+      end
     endfunction
 
   endclass

@@ -19,12 +19,12 @@ package edg_hazard_bench_pkg;
     edg_hazard_model                   model;
 
     int                                cycle;
-    bit                                entry_busy       [];
-    bit                                entry_issued     [];
-    bit                                entry_hold       [];
-    int                                complete_at      [];
-    int                                free_at          [];
-    int                                issued_cycle     [];
+    bit                                entry_busy        [];
+    bit                                entry_issued      [];
+    bit                                entry_hold        [];
+    int                                complete_at       [];
+    int                                free_at           [];
+    int                                issued_cycle      [];
 
     // stimulus settings
     bit                                in_reset;
@@ -32,6 +32,7 @@ package edg_hazard_bench_pkg;
     bit                                honor_ready;
     bit                                hold_new;
     bit                                strict_toggle;
+    bit                                strict_wanted;
     bit                                strict_value;
     int unsigned                       grant_percent;
     int unsigned                       ready_percent;
@@ -45,7 +46,7 @@ package edg_hazard_bench_pkg;
     logic            [POOL_LINE_W-1:0] want_line;
     int                                want_entry;
     int                                granted_entry;
-    int                                force_complete   [2 ];
+    int                                force_complete    [2 ];
 
     // what was driven in the current cycle
     grant_t                            grant;
@@ -55,7 +56,8 @@ package edg_hazard_bench_pkg;
     bit                                last_grant_valid;
     int                                last_grant_entry;
     logic            [POOL_LINE_W-1:0] last_grant_line;
-    bit                                ready_seen       [2 ];
+    bit                                last_grant_strict;
+    bit                                ready_seen        [2 ];
     int                                quiet_cycles;
     int unsigned                       errors;
     string                             case_name;
@@ -95,6 +97,7 @@ package edg_hazard_bench_pkg;
       honor_ready    = 1'b0;
       hold_new       = 1'b1;
       strict_toggle  = 1'b0;
+      strict_wanted  = 1'b0;
       strict_value   = 1'b0;
       ready_percent  = 100;
       grant_percent  = 0;
@@ -144,6 +147,31 @@ package edg_hazard_bench_pkg;
       return LINES[$urandom_range(line_count-1)];
     endfunction
 
+    // The arbiter commits a strict entry only when no command to its line is in flight,
+    // counting the grant that is still ahead of the model.
+    function bit line_in_flight(logic [POOL_LINE_W-1:0] line);
+      if (last_grant_valid && last_grant_line == line) return 1'b1;
+      foreach (model.pending[i]) begin
+        if (model.pending[i].line == line) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit live_in_flight();
+      if (last_grant_valid && !last_grant_strict) return 1'b1;
+      foreach (model.pending[i]) begin
+        if (!model.pending[i].strict) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function logic [POOL_LINE_W-1:0] strict_line();
+      logic [POOL_LINE_W-1:0] line;
+      line = random_line();
+      while (line_in_flight(line)) line = POOL_LINE_W'({$urandom(), $urandom()});
+      return line;
+    endfunction
+
     // inputs of the unit for the coming cycle
     function void drive();
       grant    = '0;
@@ -175,6 +203,17 @@ package edg_hazard_bench_pkg;
           end
         end
 
+        // A capture starts with a drain, so strict grants begin only once every live command
+        // has completed, and they end at any time.
+        if (strict_toggle && $urandom_range(999) < 4) begin
+          if (strict_value) strict_value = 1'b0;
+          else strict_wanted = 1'b1;
+        end
+        if (strict_wanted && !live_in_flight()) begin
+          strict_value  = 1'b1;
+          strict_wanted = 1'b0;
+        end
+
         // grant
         if (want_grant) begin
           granted_entry = pick_free();
@@ -190,10 +229,14 @@ package edg_hazard_bench_pkg;
             grant.valid       = 1'b1;
             grant.entry       = TRACKER_ID_W'(granted_entry);
             grant.header.line = want_line;
+            grant.strict      = strict_value;
+            if (strict_value && line_in_flight(want_line)) begin
+              fail("a directed strict grant names a line in flight");
+            end
           end
           want_grant = 1'b0;
           want_entry = -1;
-        end else if (random_grants && $urandom_range(
+        end else if (random_grants && !strict_wanted && $urandom_range(
                 99
             ) < grant_percent && (!honor_ready || ready_seen[1])) begin
           int e;
@@ -201,9 +244,10 @@ package edg_hazard_bench_pkg;
           if (e >= 0) begin
             grant.valid       = 1'b1;
             grant.entry       = TRACKER_ID_W'(e);
-            grant.header.line = random_line();
+            grant.header.line = strict_value ? strict_line() : random_line();
             grant.requester   = REQUESTER_ID_W'($urandom_range(8));
             grant.seq         = SEQ_W'($urandom());
+            grant.strict      = strict_value;
           end
         end
         if (grant.valid) begin
@@ -213,7 +257,6 @@ package edg_hazard_bench_pkg;
         end
 
         ready = ($urandom_range(99) < ready_percent);
-        if (strict_toggle && $urandom_range(999) < 4) strict_value = !strict_value;
       end
       force_complete[0] = -1;
       force_complete[1] = -1;
@@ -228,11 +271,11 @@ package edg_hazard_bench_pkg;
         return;
       end
 
-      // the mode of a grant is the one seen in its H2 cycle
-      if (last_grant_valid) model.commit(last_grant_entry, last_grant_line, strict_value);
-      last_grant_valid = grant.valid;
-      last_grant_entry = int'(grant.entry);
-      last_grant_line  = grant.header.line;
+      if (last_grant_valid) model.commit(last_grant_entry, last_grant_line, last_grant_strict);
+      last_grant_valid  = grant.valid;
+      last_grant_entry  = int'(grant.entry);
+      last_grant_line   = grant.header.line;
+      last_grant_strict = grant.strict;
 
       if (issue.valid && ready) begin
         int e;

@@ -12,8 +12,8 @@ package edg_hazard_model_pkg;
   } commit_t;
 
   // Same-line order per the ordering rule: every issue is the oldest pending commit of its
-  // line and follows the completion of every earlier commit of that line. Commits made in
-  // strict mode also issue in commit order among themselves.
+  // line and follows the completion of every earlier commit of that line. No commit issues
+  // ahead of an earlier strict commit, so strict commits also issue in commit order.
   class edg_hazard_model;
     commit_t     pending     [$];
     int unsigned next_seq;
@@ -76,7 +76,7 @@ package edg_hazard_model_pkg;
               pending[j].line
           );
         end
-        if (pending[index].strict && pending[j].strict && !pending[j].issued) begin
+        if (pending[j].strict && !pending[j].issued) begin
           return $sformatf(
               "earlier strict commit seq %0d (entry %0d) has not issued",
               pending[j].seq,

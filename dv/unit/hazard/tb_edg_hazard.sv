@@ -20,7 +20,6 @@ module tb_edg_hazard;
 
   logic            clk;
   logic            rst_n;
-  logic            strict_order;
   grant_t          grant;
   complete_t [1:0] complete;
   issue_t          issue;
@@ -32,7 +31,6 @@ module tb_edg_hazard;
   ) u_dut (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .strict_order_i              (strict_order),
       .arbiter_hazard_grant_i      (grant),
       .tracker_hazard_complete_i   (complete),
       .hazard_tracker_issue_o      (issue),
@@ -51,10 +49,9 @@ module tb_edg_hazard;
   // one clock cycle: drive, wait for the edge, check what the unit did in the cycle
   task automatic tick();
     bench.drive();
-    grant        <= bench.grant;
-    complete     <= bench.complete;
-    issue_ready  <= bench.ready;
-    strict_order <= bench.strict_value;
+    grant       <= bench.grant;
+    complete    <= bench.complete;
+    issue_ready <= bench.ready;
     @(posedge clk);
     bench.observe(issue, arbiter_ready);
     if (bench.cycle > CYCLE_WATCHDOG) begin
@@ -241,14 +238,12 @@ module tb_edg_hazard;
     end_case();
   endtask
 
-  task automatic case_held_head(bit strict);
+  task automatic case_held_head();
     int p;
     int n1;
     int n2;
     int n3;
-    start_case($sformatf("%s mode with a held head", strict ? "strict" : "live"));
-    bench.strict_value = strict;
-    idle(2);
+    start_case("live order with a held head");
     send(LINE_X, p);
     wait_issued(p);
     send(LINE_X, n1);
@@ -256,49 +251,79 @@ module tb_edg_hazard;
     send(LINE_Z, n3);
     idle(20);
     bench.expect_that(bench.issued_cycle[n1] < 0, "waiting entry issued");
-    if (strict) begin
-      bench.expect_that(bench.issued_cycle[n2] < 0 && bench.issued_cycle[n3] < 0,
-                        "strict order passed a waiting head");
-    end else begin
-      bench.expect_that(bench.issued_cycle[n2] >= 0 && bench.issued_cycle[n3] >= 0,
-                        "live mode held a ready entry behind a waiting one");
-    end
+    bench.expect_that(bench.issued_cycle[n2] >= 0 && bench.issued_cycle[n3] >= 0,
+                      "live mode held a ready entry behind a waiting one");
     finish_at(p, 1);
     wait_issued(n1);
-    wait_issued(n3);
-    if (strict) begin
+    end_case();
+  endtask
+
+  // Strict entries wait for the port, then a live entry committed after them is woken.
+  // Woken entries go first in live order, but not past earlier strict entries.
+  task automatic case_strict_order();
+    localparam int unsigned STRICT = 4;
+    int p;
+    int live;
+    int held [STRICT];
+    start_case("strict entries in commit order ahead of a later woken entry");
+    send(LINE_X, p);
+    wait_issued(p);
+    bench.ready_percent = 0;
+    bench.strict_value  = 1'b1;
+    for (int k = 0; k < int'(STRICT); k++) send(LINE_Y + POOL_LINE_W'(k), held[k]);
+    bench.strict_value = 1'b0;
+    send(LINE_X, live);
+    idle(2);
+    finish_at(p, 0);
+    idle(4);
+    bench.ready_percent = 100;
+    wait_issued(live);
+    for (int k = 0; k < int'(STRICT); k++) begin
       bench.expect_that(
-          bench.issued_cycle[n1] < bench.issued_cycle[n2] &&
-                        bench.issued_cycle[n2] < bench.issued_cycle[n3],
-          "strict issue out of commit order");
+          bench.issued_cycle[held[k]] >= 0 &&
+                        bench.issued_cycle[held[k]] < bench.issued_cycle[live],
+          "live entry issued ahead of an earlier strict one");
+      if (k > 0) begin
+        bench.expect_that(bench.issued_cycle[held[k-1]] < bench.issued_cycle[held[k]],
+                          "strict entries out of commit order");
+      end
     end
     end_case();
   endtask
 
-  task automatic case_mode_change();
+  // Once the last strict entry has issued, woken entries take the port ahead of new ones
+  // again. An older woken entry may pass the strict entries.
+  task automatic case_strict_exit();
     int p;
+    int q;
     int s1;
-    int s2;
-    int l1;
-    int l2;
-    start_case("strict to live change with a waiting strict head");
-    bench.strict_value = 1'b1;
+    int older;
+    int woken;
+    int fresh;
+    start_case("exit from strict issue");
     send(LINE_X, p);
+    send(LINE_Z, q);
     wait_issued(p);
-    send(LINE_X, s1);
-    send(LINE_Y, s2);
+    wait_issued(q);
+    send(LINE_Z, older);
+    bench.ready_percent = 0;
+    bench.strict_value  = 1'b1;
+    send(LINE_Y, s1);
     bench.strict_value = 1'b0;
-    send(LINE_Z, l1);
-    send(LINE_X, l2);
-    idle(20);
-    bench.expect_that(
-        bench.issued_cycle[s1] < 0 && bench.issued_cycle[s2] < 0 &&
-                      bench.issued_cycle[l1] < 0 && bench.issued_cycle[l2] < 0,
-        "entry issued past a waiting strict head");
+    send(LINE_X, woken);
     finish_at(p, 0);
-    wait_issued(s1);
-    wait_issued(s2);
-    wait_issued(l1);
+    send(LINE_Y + POOL_LINE_W'(1), fresh);
+    idle(4);
+    bench.ready_percent = 100;
+    wait_issued(fresh);
+    wait_issued(woken);
+    bench.expect_that(bench.issued_cycle[s1] < bench.issued_cycle[woken],
+                      "woken entry issued ahead of an earlier strict one");
+    bench.expect_that(bench.issued_cycle[woken] < bench.issued_cycle[fresh],
+                      "strict issue did not end after its last entry");
+    bench.expect_that(bench.issued_cycle[older] < 0, "older entry issued before its predecessor");
+    finish_at(q, 1);
+    wait_issued(older);
     end_case();
   endtask
 
@@ -586,17 +611,16 @@ module tb_edg_hazard;
   endtask
 
   initial begin
-    bench        = new(TRACKERS, ISSUE_BOUND);
-    errors       = 0;
-    passed       = 0;
-    failed       = 0;
-    strict_order = 1'b0;
-    grant        = '0;
-    complete     = '0;
-    issue_ready  = 1'b0;
+    bench       = new(TRACKERS, ISSUE_BOUND);
+    errors      = 0;
+    passed      = 0;
+    failed      = 0;
+    grant       = '0;
+    complete    = '0;
+    issue_ready = 1'b0;
 
     // the reset is asserted between edges, so the unit starts from whatever state it holds
-    rst_n        = 1'b1;
+    rst_n       = 1'b1;
     #1;
     start_case("reset from an arbitrary state");
     end_case();
@@ -607,9 +631,9 @@ module tb_edg_hazard;
     end
     case_two_completions(1'b0);
     case_two_completions(1'b1);
-    case_held_head(1'b1);
-    case_held_head(1'b0);
-    case_mode_change();
+    case_held_head();
+    case_strict_order();
+    case_strict_exit();
     case_model_back_to_back();
     for (int port = 0; port < 2; port++) begin
       for (int offset = -1; offset < 2; offset++) case_model_completion(port, offset);
