@@ -262,8 +262,8 @@ module edg_trace_control
       clear_q <= arm_take;
       start_q <= start_take;
       stop_q <= stop_take;
-      hold_young_q <= arm_take ? (regs_trace_config_i.host_trigger ||
-          regs_trace_config_i.range_trigger) : (hold_young_q && !arm_end && !start_take);
+      // every trigger starts the channels a few cycles after its cut, so young heads wait
+      hold_young_q <= arm_take || (hold_young_q && !arm_end && !start_take);
     end
   end
 

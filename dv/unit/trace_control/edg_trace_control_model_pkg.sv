@@ -241,8 +241,7 @@ package edg_trace_control_model_pkg;
       endcase
 
       next_command.capturing = (phase == PHASE_RUNNING);
-      next_command.hold_young = (phase == PHASE_ARMED) &&
-          (config_taken.host_trigger || config_taken.range_trigger);
+      next_command.hold_young = (phase == PHASE_ARMED);
       next_command.best_effort = config_taken.best_effort;
       next_command.record_limit = config_taken.record_limit;
       next_command.urgent = config_taken.urgent;

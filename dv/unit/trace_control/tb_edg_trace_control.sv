@@ -719,7 +719,7 @@ module tb_edg_trace_control
     longint stop_cycle;
     $display("immediate start, stop command, flush");
     start_immediate("immediate");
-    if (trace_channel_command.hold_young) fail("hold_young without a host or range trigger");
+    if (trace_channel_command.hold_young) fail("hold_young after the immediate start");
     step(20);
     stop();
     stop_cycle = cycle;
