@@ -589,7 +589,7 @@ Host and range triggers are evaluated at decode, so a triggering request always 
 
 The start of a capture is a cut in arrival time. The cut is the arrival time of the triggering request for host and range triggers (the earliest arrival when several requests trigger in one cycle), the first time base value inside the window for the window trigger, and the time base in the arm cycle for an immediate start. When several triggers fire in one cycle, the cause recorded is the one whose cut is earliest, host before range before window on a tie. The start record carries the cut time.
 
-While capture is armed with the host or range trigger enabled, a queue head is not eligible for a grant until its age (time base minus arrival time) is at least 8 cycles. This costs at most three cycles of latency while armed and ensures that no request that arrived at or after the cut has committed before the trigger is known.
+While capture is armed, a queue head is not eligible for a grant until its age (time base minus arrival time) is at least 8 cycles in the cycle of the pick. This costs at most three cycles of latency while armed and ensures that no request that arrived at or after the cut has committed before the start reaches the channels.
 
 Start
 -----
@@ -605,9 +605,10 @@ The channel logs every host commit made after its drain, in commit order, until 
 The capture rule holds from the start to the stop, and during replay:
 
 * A queue head whose channel line is in flight on its channel (committed and not completed at memory, including a commit of the same cycle or of the previous cycle) is not eligible for a grant.
+* A host is not granted on a channel in two consecutive cycles, because the line of the entry behind its head is not known in time. This rule also holds while capture is armed, so a host alone on a channel is served at half rate at most while capture is armed, runs or replays.
 * Every command committed under the rule issues on AXI strictly in commit order, and a command committed after the rule ends never issues ahead of one committed under it.
 
-The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. A head that waits on a line is granted once no command to the line is in flight, in its turn among the other candidates, so it is never starved. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal its logged commit records, in order, for as long as capture runs.
+The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. It compares the head with the host grants of the two previous cycles and looks up a counting filter of 2048 buckets on a hash of the pool line, which holds every command committed under the rule until its R or B. At about 120 commands in flight, about 6% of heads find their bucket taken by another line and wait for up to one memory round trip. A head that waits on a line is granted once no command to the line is in flight, in its turn among the other candidates, so it is never starved. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal its logged commit records, in order, for as long as capture runs.
 
 Ring and spill
 --------------
