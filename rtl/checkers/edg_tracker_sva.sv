@@ -308,12 +308,15 @@ module edg_tracker_sva
   assert property (log_alloc |-> tracker_arbiter_log_entry_ok_o);
   a_log_used_model :
   assert property (log_used == log_used_model_q);
+  // a reserve lowered by a commit can leave entries above it, and those only drain
   a_log_used_reserve :
   assert property ($stable(
       regs_tracker_log_reserve_i
   ) && $past(
       $stable(regs_tracker_log_reserve_i)
-  ) |-> log_used <= regs_tracker_log_reserve_i);
+  ) && (log_used > regs_tracker_log_reserve_i) |-> log_used <= $past(
+      log_used
+  ));
 
   // log entries bypass the read-data buffer, the ready lists and staging
   for (genvar side = 0; side < 2; side++) begin : g_side
@@ -352,15 +355,19 @@ module edg_tracker_sva
   assert property (tracker_log_write_done_o == log_free[1]);
 
   // spill data is asked of the ring one cycle after the issue, never of a host bank
+  logic                   issue_log_write;
+  logic [LOG_INDEX_W-1:0] issue_log_index;
+
+  assign issue_log_write = issue_take && log_q[issue_entry] && log_write_q[issue_entry];
+  assign issue_log_index = log_index_q[issue_entry];
+
   a_log_wdata_read :
-  assert property (issue_take && log_q[issue_entry] && log_write_q[issue_entry] |=>
+  assert property (issue_log_write |=>
       tracker_log_wdata_read_o.valid && tracker_log_wdata_read_o.index == $past(
-      log_index_q[issue_entry]
+      issue_log_index
   ));
   a_log_wdata_read_only :
-  assert property (tracker_log_wdata_read_o.valid |-> $past(
-      issue_take && log_q[issue_entry] && log_write_q[issue_entry]
-  ));
+  assert property (tracker_log_wdata_read_o.valid |-> $past(issue_log_write));
   a_bank_read_host_only :
   assert property (tracker_ingress_wdata_read_o.valid |-> issue_take && !log_q[issue_entry]);
   a_select_one_hot :
