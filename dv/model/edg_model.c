@@ -6,6 +6,7 @@
 
 #include "svdpi.h"
 #include "edg_regs.h"
+#include "edg_trace_model.h"
 
 /* some simulators build this file as C++ */
 #ifdef __cplusplus
@@ -55,6 +56,7 @@ typedef struct snapshot {
   int poison;
   int resp;
   int returned;
+  int log;
   uint64_t version;
   int64_t cycle;
   struct snapshot *next;
@@ -119,6 +121,8 @@ typedef struct command {
   uint32_t data[LINE_WORDS];
   request_t *write;
   snapshot_t *snapshot;
+  int log;
+  long stream_index;
   struct command *next;
 } command_t;
 
@@ -130,6 +134,7 @@ typedef struct beat {
   line_t *line;
   snapshot_t *snapshot;
   request_t *write;
+  int log;
   struct beat *next;
 } beat_t;
 
@@ -200,17 +205,30 @@ static double share_weight[EDG_MAX_HOSTS];
 static double share_ceiling[EDG_MAX_HOSTS];
 static double share_result[EDG_MAX_HOSTS];
 
-static void fail(int64_t cycle, const char *format, ...)
+static void fail_list(int64_t cycle, const char *format, va_list args)
 {
-  va_list args;
   errors++;
   if (errors > MAX_ERROR_PRINTS) return;
   printf("MODEL ERROR at cycle %lld: ", (long long)cycle);
-  va_start(args, format);
   vprintf(format, args);
-  va_end(args);
   printf("\n");
   fflush(stdout);
+}
+
+static void fail(int64_t cycle, const char *format, ...)
+{
+  va_list args;
+  va_start(args, format);
+  fail_list(cycle, format, args);
+  va_end(args);
+}
+
+void model_fail(int64_t cycle, const char *format, ...)
+{
+  va_list args;
+  va_start(args, format);
+  fail_list(cycle, format, args);
+  va_end(args);
 }
 
 static void *checked_alloc(size_t size)
@@ -283,6 +301,55 @@ static const header_value_t header_values[] = {
   H(EDG_HOST_ERR_LOG_VALID_MASK), H(EDG_HOST_ERR_LOG_VALID_SHIFT), H(EDG_HOST_ERR_LOG_CODE_MASK),
   H(EDG_HOST_ERR_LOG_CODE_SHIFT), H(EDG_HOST_ERR_LOG_TAG_MASK), H(EDG_HOST_ERR_LOG_TAG_SHIFT),
   H(EDG_TRACE_BASE_EXTENT_MASK), H(EDG_RSP_TIMEOUT_CYCLES_MASK), H(EDG_INFLIGHT_LIMIT_MASK),
+  H(EDG_TIME_LO_MASK), H(EDG_TIME_HI_MASK),
+  H(EDG_REG_TRACE_CTRL), H(EDG_REG_TRACE_STATUS), H(EDG_REG_TRACE_HOST_MASK), H(EDG_REG_TRACE_RANGE_BASE_LO),
+  H(EDG_REG_TRACE_RANGE_BASE_HI), H(EDG_REG_TRACE_RANGE_LIMIT_LO), H(EDG_REG_TRACE_RANGE_LIMIT_HI),
+  H(EDG_REG_TRACE_WINDOW_START_LO), H(EDG_REG_TRACE_WINDOW_START_HI), H(EDG_REG_TRACE_WINDOW_END_LO),
+  H(EDG_REG_TRACE_WINDOW_END_HI), H(EDG_REG_TRACE_RECORD_LIMIT), H(EDG_REG_TRACE_URGENT), H(EDG_REG_LOG_WEIGHT),
+  H(EDG_REG_LOG_RESERVE), H(EDG_REG_REPLAY_CTRL), H(EDG_REG_REPLAY_STATUS), H(EDG_REG_REPLAY_TIMEOUT),
+  H(EDG_REG_REPLAY_DIV0), H(EDG_REG_REPLAY_DIV1), H(EDG_REG_REPLAY_DIV2), H(EDG_REG_REPLAY_DIV3),
+  H(EDG_CREG_TRACE_RECORDS), H(EDG_CREG_TRACE_DROPPED), H(EDG_CREG_REPLAY_LENGTH), H(EDG_CREG_TRACE_SPILLED),
+  H(EDG_BUILD_RECORDS16_SHIFT), H(EDG_BUILD_RECORDS16_MASK), H(EDG_IRQ_TRACE_STOPPED_BIT),
+  H(EDG_IRQ_REPLAY_DIVERGED_BIT), H(EDG_IRQ_REPLAY_DONE_BIT), H(EDG_IRQ_TRACE_STOPPED), H(EDG_IRQ_REPLAY_DIVERGED),
+  H(EDG_IRQ_REPLAY_DONE), H(EDG_TRACE_BASE_EXTENT_SHIFT), H(EDG_TRACE_CTRL_ARM_SHIFT), H(EDG_TRACE_CTRL_ARM_MASK),
+  H(EDG_TRACE_CTRL_STOP_SHIFT), H(EDG_TRACE_CTRL_STOP_MASK), H(EDG_TRACE_CTRL_BEST_EFFORT_SHIFT),
+  H(EDG_TRACE_CTRL_BEST_EFFORT_MASK), H(EDG_TRACE_CTRL_HOST_TRIGGER_SHIFT), H(EDG_TRACE_CTRL_HOST_TRIGGER_MASK),
+  H(EDG_TRACE_CTRL_RANGE_TRIGGER_SHIFT), H(EDG_TRACE_CTRL_RANGE_TRIGGER_MASK),
+  H(EDG_TRACE_CTRL_WINDOW_TRIGGER_SHIFT), H(EDG_TRACE_CTRL_WINDOW_TRIGGER_MASK), H(EDG_TRACE_CTRL_RESET),
+  H(EDG_TRACE_STATUS_ARMED_SHIFT), H(EDG_TRACE_STATUS_ARMED_MASK), H(EDG_TRACE_STATUS_CAPTURING_SHIFT),
+  H(EDG_TRACE_STATUS_CAPTURING_MASK), H(EDG_TRACE_STATUS_STOPPED_SHIFT), H(EDG_TRACE_STATUS_STOPPED_MASK),
+  H(EDG_TRACE_STATUS_REFUSED_SHIFT), H(EDG_TRACE_STATUS_REFUSED_MASK), H(EDG_TRACE_STATUS_STOP_CAUSE_SHIFT),
+  H(EDG_TRACE_STATUS_STOP_CAUSE_MASK), H(EDG_TRACE_STATUS_LOST_SHIFT), H(EDG_TRACE_STATUS_LOST_MASK),
+  H(EDG_TRACE_STATUS_RESET), H(EDG_TRACE_HOST_MASK_HOSTS_SHIFT), H(EDG_TRACE_HOST_MASK_HOSTS_MASK),
+  H(EDG_TRACE_HOST_MASK_RESET), H(EDG_TRACE_RANGE_LO_SHIFT), H(EDG_TRACE_RANGE_LO_MASK), H(EDG_TRACE_RANGE_HI_SHIFT),
+  H(EDG_TRACE_RANGE_HI_MASK), H(EDG_TRACE_RANGE_RESET), H(EDG_TRACE_WINDOW_LO_SHIFT), H(EDG_TRACE_WINDOW_LO_MASK),
+  H(EDG_TRACE_WINDOW_HI_SHIFT), H(EDG_TRACE_WINDOW_HI_MASK), H(EDG_TRACE_WINDOW_RESET),
+  H(EDG_TRACE_RECORD_LIMIT_SHIFT), H(EDG_TRACE_RECORD_LIMIT_MASK), H(EDG_TRACE_RECORD_LIMIT_RESET),
+  H(EDG_TRACE_URGENT_LINES_SHIFT), H(EDG_TRACE_URGENT_LINES_MASK), H(EDG_LOG_WEIGHT_SHIFT), H(EDG_LOG_WEIGHT_MASK),
+  H(EDG_LOG_WEIGHT_RESET), H(EDG_LOG_RESERVE_SHIFT), H(EDG_LOG_RESERVE_MASK), H(EDG_REPLAY_CTRL_START_SHIFT),
+  H(EDG_REPLAY_CTRL_START_MASK), H(EDG_REPLAY_CTRL_ABORT_SHIFT), H(EDG_REPLAY_CTRL_ABORT_MASK),
+  H(EDG_REPLAY_STATUS_ACTIVE_SHIFT), H(EDG_REPLAY_STATUS_ACTIVE_MASK), H(EDG_REPLAY_STATUS_DIVERGED_SHIFT),
+  H(EDG_REPLAY_STATUS_DIVERGED_MASK), H(EDG_REPLAY_STATUS_DONE_SHIFT), H(EDG_REPLAY_STATUS_DONE_MASK),
+  H(EDG_REPLAY_STATUS_REFUSED_SHIFT), H(EDG_REPLAY_STATUS_REFUSED_MASK), H(EDG_REPLAY_STATUS_RESET),
+  H(EDG_REPLAY_TIMEOUT_CYCLES_SHIFT), H(EDG_REPLAY_TIMEOUT_CYCLES_MASK), H(EDG_REPLAY_TIMEOUT_RESET),
+  H(EDG_REPLAY_DIV_WORDS), H(EDG_REPLAY_DIV_RESET), H(EDG_TRACE_COUNTER_MAX), H(EDG_TRACE_COUNTER_RESET),
+  H(EDG_REPLAY_LENGTH_SHIFT), H(EDG_REPLAY_LENGTH_MASK), H(EDG_REPLAY_LENGTH_RESET), H(EDG_RECORD_BITS),
+  H(EDG_RECORD_WORDS), H(EDG_RECORDS_PER_LINE), H(EDG_RECORD_TYPE_SHIFT), H(EDG_RECORD_TYPE_BITS),
+  H(EDG_RECORD_CAUSE_SHIFT), H(EDG_RECORD_CAUSE_BITS), H(EDG_RECORD_HOST_SHIFT), H(EDG_RECORD_HOST_BITS),
+  H(EDG_RECORD_OPCODE_SHIFT), H(EDG_RECORD_OPCODE_BITS), H(EDG_RECORD_TAG_SHIFT), H(EDG_RECORD_TAG_BITS),
+  H(EDG_RECORD_LINE_SHIFT), H(EDG_RECORD_LINE_BITS), H(EDG_RECORD_LOST_SHIFT), H(EDG_RECORD_LOST_BITS),
+  H(EDG_RECORD_SEQ_SHIFT), H(EDG_RECORD_SEQ_BITS), H(EDG_RECORD_TIME_SHIFT), H(EDG_RECORD_TIME_BITS),
+  H(EDG_RECORD_PAD), H(EDG_RECORD_COMMIT), H(EDG_RECORD_GAP), H(EDG_RECORD_START), H(EDG_RECORD_STOP),
+  H(EDG_RECORD_DIVERGE), H(EDG_TRIGGER_NONE), H(EDG_TRIGGER_HOST), H(EDG_TRIGGER_RANGE), H(EDG_TRIGGER_WINDOW),
+  H(EDG_TRIGGER_IMMEDIATE), H(EDG_STOP_NONE), H(EDG_STOP_WINDOW), H(EDG_STOP_LIMIT), H(EDG_STOP_COMMAND),
+  H(EDG_STOP_REGION), H(EDG_DIVERGE_TYPE_SHIFT), H(EDG_DIVERGE_TYPE_BITS), H(EDG_DIVERGE_CAUSE_SHIFT),
+  H(EDG_DIVERGE_CAUSE_BITS), H(EDG_DIVERGE_CHANNEL_SHIFT), H(EDG_DIVERGE_CHANNEL_BITS), H(EDG_DIVERGE_HOST_SHIFT),
+  H(EDG_DIVERGE_HOST_BITS), H(EDG_DIVERGE_EXPECTED_OPCODE_SHIFT), H(EDG_DIVERGE_EXPECTED_OPCODE_BITS),
+  H(EDG_DIVERGE_OBSERVED_OPCODE_SHIFT), H(EDG_DIVERGE_OBSERVED_OPCODE_BITS), H(EDG_DIVERGE_OBSERVED_VALID_SHIFT),
+  H(EDG_DIVERGE_OBSERVED_VALID_BITS), H(EDG_DIVERGE_SEQ_SHIFT), H(EDG_DIVERGE_SEQ_BITS),
+  H(EDG_DIVERGE_EXPECTED_LINE_SHIFT), H(EDG_DIVERGE_EXPECTED_LINE_BITS), H(EDG_DIVERGE_OBSERVED_LINE_SHIFT),
+  H(EDG_DIVERGE_OBSERVED_LINE_BITS), H(EDG_DIVERGE_MISMATCH), H(EDG_DIVERGE_TIMEOUT), H(EDG_DIVERGE_GAP),
+  H(EDG_DIVERGE_HOST),
 };
 #undef H
 
@@ -342,6 +409,21 @@ static uint64_t pool_of(int channel, uint64_t channel_line)
 
 int edg_channel_of(int64_t pool) { return channel_of((uint64_t)pool); }
 
+/* for the capture model */
+
+int model_hosts(void) { return num_hosts; }
+int model_channels(void) { return num_channels; }
+int model_channel_bits(void) { return channel_bits; }
+uint64_t model_pool_of(int channel, uint64_t channel_line) { return pool_of(channel, channel_line); }
+
+/* the trace region starts at channel line TRACE_BASE << (24 - k) of every channel */
+uint64_t model_log_first_line(void)
+{
+  return (uint64_t)trace_base << (EDG_EXTENT_INDEX_SHIFT - (unsigned)channel_bits);
+}
+
+static int log_line(uint64_t channel_line) { return trace_base != 0 && channel_line >= model_log_first_line(); }
+
 /* memory lines */
 
 static line_t *line_get(uint64_t pool)
@@ -355,6 +437,13 @@ static line_t *line_get(uint64_t pool)
   line->next = line_table[bucket];
   line_table[bucket] = line;
   return line;
+}
+
+void model_line_read(uint64_t pool, uint32_t *data, int *poison)
+{
+  line_t *line = line_get(pool);
+  memcpy(data, line->data, sizeof(line->data));
+  *poison = line->poison;
 }
 
 static void pending_add(line_t *line, request_t *request)
@@ -572,6 +661,9 @@ void edg_model_request(int host, int tag, int op, int64_t host_line, int64_t mas
     request->candidate_count = 2;
   }
 
+  trace_note_request(host, tag, op, request->candidate[0].pool, request->candidate[0].channel,
+                     request->candidate[0].status, request->candidate_count > 1, request->uid, cycle);
+
   for (int c = 0; c < request->candidate_count; c++) {
     line_t *line = request->candidate[c].line;
     if (!line) continue;
@@ -776,7 +868,7 @@ static void inflight_count(channel_t *channel, const line_t *line, int step)
 }
 
 static line_t *accept_address(int channel_index, int id, int64_t address, int len, int size, int burst,
-                              int64_t cycle, const char *kind)
+                              int64_t cycle, const char *kind, int *log)
 {
   channel_t *channel = &channels[channel_index];
   if (len != (int)EDG_AXI_LEN_SINGLE || size != (int)EDG_AXI_SIZE_LINE || burst != (int)EDG_AXI_BURST_INCR)
@@ -789,7 +881,8 @@ static line_t *accept_address(int channel_index, int id, int64_t address, int le
          (unsigned long long)address);
   if (channel->id_busy[id]) fail(cycle, "channel %d %s reuses id %d while it is outstanding", channel_index, kind, id);
   channel->id_busy[id] = 1;
-  channel->commands_seen++;
+  *log = log_line(channel_line);
+  if (!*log) channel->commands_seen++;
   line_t *line = line_get(pool_of(channel_index, channel_line));
   inflight_count(channel, line, 1);
   channel->id_line[id] = line;
@@ -799,7 +892,8 @@ static line_t *accept_address(int channel_index, int id, int64_t address, int le
   line->inflight++;
 
   /* how soon a same-line command followed the completion of the one before it */
-  if (line->completed_at > 0 && cycle - line->completed_at < GAP_BINS) same_line_gap[cycle - line->completed_at]++;
+  if (!*log && line->completed_at > 0 && cycle - line->completed_at < GAP_BINS)
+    same_line_gap[cycle - line->completed_at]++;
   return line;
 }
 
@@ -817,17 +911,22 @@ static candidate_t *candidate_on(request_t *request, line_t *line)
 
 void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, int burst, int64_t cycle)
 {
-  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AR");
+  int log;
+  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AR", &log);
   int live = 0, dead = 0;
   channels[channel_index].ar_cycle[id] = cycle;
-  for (int i = 0; i < line->pending_count; i++) {
+  if (log) trace_note_log_read(channel_index, channel_line_of(line->pool), cycle);
+  else trace_note_host_command(channel_index, line->pool, 0, cycle);
+  for (int i = 0; i < line->pending_count && !log; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
     if (request->op != EDG_OP_RD || !candidate) continue;
     if (mapping_live(candidate, cycle)) live++;
     else dead++;
   }
-  if (live + dead <= line->snapshot_count)
+  if (log)
+    ;
+  else if (live + dead <= line->snapshot_count)
     fail(cycle, "channel %d AR id %d to pool line 0x%llx, which no outstanding read needs", channel_index, id,
          (unsigned long long)line->pool);
   else if (live == 0)
@@ -843,30 +942,38 @@ void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, i
                                                    : (int)EDG_AXI_RESP_OKAY;
   snapshot->version = line->version;
   snapshot->cycle = cycle;
-  snapshot->next = line->snapshots;
-  line->snapshots = snapshot;
-  line->snapshot_count++;
+  snapshot->log = log;
+  if (!log) {
+    snapshot->next = line->snapshots;
+    line->snapshots = snapshot;
+    line->snapshot_count++;
+  }
 
   command_t *command = command_new(channel_index, CMD_READ, id, line, cycle);
   command->snapshot = snapshot;
   command->has_data = 1;
+  command->log = log;
   command_append(&channels[channel_index], command);
 }
 
 void edg_mem_aw(int channel_index, int id, int64_t address, int len, int size, int burst, int64_t cycle)
 {
   channel_t *channel = &channels[channel_index];
-  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AW");
+  int log;
+  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AW", &log);
   int candidates = 0;
-  for (int i = 0; i < line->pending_count; i++) {
+  for (int i = 0; i < line->pending_count && !log; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
     if (request->op != EDG_OP_RD && candidate && !request->issued && mapping_live(candidate, cycle)) candidates++;
   }
-  if (candidates == 0)
+  if (candidates == 0 && !log)
     fail(cycle, "channel %d AW id %d to pool line 0x%llx, which no outstanding write to a live extent needs",
          channel_index, id, (unsigned long long)line->pool);
   command_t *command = command_new(channel_index, CMD_WRITE, id, line, cycle);
+  command->log = log;
+  if (log) trace_note_log_write(channel_index, channel_line_of(line->pool), cycle);
+  else command->stream_index = trace_note_host_command(channel_index, line->pool, 1, cycle);
   command_append(channel, command);
   if (channel->aw_count == ID_COUNT * 2) {
     fail(cycle, "channel %d has too many AW without W", channel_index);
@@ -901,15 +1008,19 @@ void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int l
   channel->aw_count--;
   line_t *line = command->line;
 
+  /* a spill write keeps its data as memory and answers no host */
   request_t *match = NULL;
-  for (int i = 0; i < line->pending_count; i++) {
+  if (command->log) trace_note_log_data(channel_index, mask, user, cycle);
+  for (int i = 0; i < line->pending_count && !command->log; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
     if (request->op == EDG_OP_RD || !candidate || request->issued) continue;
     if (request->mask != mask || request->poison != user || !enabled_bytes_equal(request->data, words, mask)) continue;
     if (!match || request->uid < match->uid) match = request;
   }
-  if (!match) {
+  if (command->log)
+    ;
+  else if (!match) {
     fail(cycle, "channel %d W for id %d pool line 0x%llx (strobe 0x%016llx word0 0x%08x) matches no outstanding write",
          channel_index, command->id, (unsigned long long)line->pool, (unsigned long long)mask, words[0]);
   } else {
@@ -935,6 +1046,7 @@ void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int l
 
   line->version++;
   if (match) record_version(match->uid, line->version);
+  if (!command->log) trace_note_host_data(channel_index, command->stream_index, match ? match->uid : 0);
   command->write = match;
   command->has_data = 1;
   if (line->inject == INJECT_SLVERR) command->resp = EDG_AXI_RESP_SLVERR;
@@ -971,6 +1083,7 @@ void edg_mem_tick(int channel_index, int64_t cycle)
     beat_t *beat = (beat_t *)checked_alloc(sizeof(beat_t));
     beat->id = command->id;
     beat->line = command->line;
+    beat->log = command->log;
     if (command->kind == CMD_READ) {
       beat->resp = command->snapshot->resp;
       beat->user = command->snapshot->poison;
@@ -1022,6 +1135,7 @@ void edg_mem_r_pop(int channel_index, int64_t cycle)
   beat->line->inflight--;
   beat->line->completed_at = cycle;
   beat->snapshot->returned = 1;
+  if (beat->log) free(beat->snapshot);
   channel->read_beats++;
   if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
   if (beat->user) channel->poison_beats++;
@@ -1059,6 +1173,7 @@ void edg_mem_b_pop(int channel_index, int64_t cycle)
   beat->line->inflight--;
   beat->line->completed_at = cycle;
   if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
+  if (beat->log) trace_note_log_done(channel_index, beat->resp, cycle);
   if (beat->write) {
     beat->write->completed = 1;
     beat->write->bresp = beat->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : beat->resp;
@@ -1186,6 +1301,7 @@ void edg_model_reset(int64_t cycle)
     }
   extent_pending_index = -1;
   trace_base = 0;
+  trace_note_reset(cycle);
   memset(host_requests, 0, sizeof(host_requests));
   memset(host_responses, 0, sizeof(host_responses));
   memset(host_errors, 0, sizeof(host_errors));
@@ -1270,6 +1386,103 @@ void edg_mem_report(void)
       printf("memory channel %d: oldest command id %d kind %d ready at cycle %lld\n", c, channel->commands->id,
              channel->commands->kind, (long long)channel->commands->ready);
   }
+}
+
+/* memory contents saved before a capture and put back before each replay; the trace region keeps the log */
+
+typedef struct saved_line {
+  uint64_t pool;
+  uint32_t data[LINE_WORDS];
+  int poison;
+  struct saved_line *next;
+} saved_line_t;
+
+static saved_line_t *saved_lines[LINE_BUCKETS];
+static int saved_taken;
+
+static int in_trace_region(uint64_t pool)
+{
+  return trace_base != 0 && (int)((pool >> EDG_EXTENT_INDEX_SHIFT) & EDG_EXTENT_INDEX_MASK) >= trace_base;
+}
+
+static uint32_t saved_bucket(uint64_t pool) { return (uint32_t)(mix64(pool) & (LINE_BUCKETS - 1)); }
+
+static saved_line_t *saved_find(uint64_t pool)
+{
+  for (saved_line_t *saved = saved_lines[saved_bucket(pool)]; saved; saved = saved->next)
+    if (saved->pool == pool) return saved;
+  return NULL;
+}
+
+/* returns the number of lines saved */
+int edg_mem_snapshot(int64_t cycle)
+{
+  int count = 0;
+  for (uint32_t bucket = 0; bucket < LINE_BUCKETS; bucket++) {
+    while (saved_lines[bucket]) {
+      saved_line_t *saved = saved_lines[bucket];
+      saved_lines[bucket] = saved->next;
+      free(saved);
+    }
+  }
+  for (uint32_t bucket = 0; bucket < LINE_BUCKETS; bucket++)
+    for (line_t *line = line_table[bucket]; line; line = line->next) {
+      if (in_trace_region(line->pool)) continue;
+      if (line->inflight)
+        fail(cycle, "memory snapshot taken while pool line 0x%llx has a command outstanding", (unsigned long long)line->pool);
+      saved_line_t *saved = (saved_line_t *)checked_alloc(sizeof(saved_line_t));
+      saved->pool = line->pool;
+      memcpy(saved->data, line->data, sizeof(saved->data));
+      saved->poison = line->poison;
+      saved->next = saved_lines[saved_bucket(line->pool)];
+      saved_lines[saved_bucket(line->pool)] = saved;
+      count++;
+    }
+  saved_taken = 1;
+  return count;
+}
+
+/*
+ * Lines first touched after the snapshot go back to their seed contents. The version still counts up, so reads
+ * ordered against earlier writes stay ordered, and the writes of the undone run no longer count as a host's last.
+ * Returns the number of lines whose contents changed.
+ */
+int edg_mem_restore(int64_t cycle)
+{
+  int changed = 0;
+  if (!saved_taken) {
+    fail(cycle, "memory restore without a snapshot");
+    return 0;
+  }
+  for (uint32_t bucket = 0; bucket < LINE_BUCKETS; bucket++)
+    for (line_t *line = line_table[bucket]; line; line = line->next) {
+      uint32_t data[LINE_WORDS];
+      int poison = 0;
+      if (in_trace_region(line->pool)) continue;
+      if (line->inflight)
+        fail(cycle, "memory restore while pool line 0x%llx has a command outstanding", (unsigned long long)line->pool);
+      saved_line_t *saved = saved_find(line->pool);
+      if (saved) {
+        memcpy(data, saved->data, sizeof(data));
+        poison = saved->poison;
+      } else {
+        for (int i = 0; i < LINE_WORDS; i++) data[i] = (uint32_t)mix64(seed ^ mix64(line->pool * 64 + (uint64_t)i));
+      }
+      if (!same_data(data, line->data) || poison != line->poison) changed++;
+      memcpy(line->data, data, sizeof(data));
+      line->poison = poison;
+      line->version++;
+      memset(line->last_write, 0, sizeof(line->last_write));
+    }
+  return changed;
+}
+
+/* contents of one pool line, without side effects on the checks */
+void edg_mem_peek(int64_t pool, svBitVecVal *data, int *poison)
+{
+  line_t *line = line_get((uint64_t)pool);
+  for (int i = 0; i < LINE_WORDS; i++) data[i] = line->data[i];
+  *poison = line->poison;
 }
 
 #ifdef __cplusplus

@@ -800,6 +800,122 @@ package edg_tb_pkg;
       if (index < 0) index = 0;
       return sorted[index];
     endfunction
+
+    // requests seen at the port from a given cycle on, each with its response
+    typedef struct {
+      request_t   request;
+      int         tag;
+      longint     cycle;
+      bit         answered;
+      int         rsp_opcode;
+      bit [511:0] rsp_data;
+      bit         rsp_poison;
+      int         rsp_error;
+    } stream_entry_t;
+
+    stream_entry_t recorded[$];
+    int            record_generation;
+    int            record_slot        [TAG_COUNT];
+    int            reissue_generation;
+    int            reissue_left;
+    int            reissue_pause_at = -1;
+
+    task record_stream(longint from);
+      int generation;
+      record_generation++;
+      generation = record_generation;
+      recorded.delete();
+      foreach (record_slot[t]) record_slot[t] = -1;
+      fork
+        begin
+          forever begin
+            @(posedge vif.clk);
+            if (generation != record_generation) break;
+            if (cycle_now >= from) record_port();
+          end
+        end
+      join_none
+    endtask
+
+    function void stop_recording();
+      record_generation++;
+    endfunction
+
+    // a response frees its tag before a request of the same cycle takes it again
+    function void record_port();
+      int slot;
+      if (vif.rsp_valid === 1'b1 && vif.active === 1'b1) begin
+        slot = record_slot[vif.rsp_tag];
+        if (slot >= 0) begin
+          recorded[slot].answered   = 1'b1;
+          recorded[slot].rsp_opcode = int'(vif.rsp_opcode);
+          recorded[slot].rsp_data   = vif.rsp_data;
+          recorded[slot].rsp_poison = vif.rsp_poison;
+          recorded[slot].rsp_error  = int'(vif.rsp_error);
+          record_slot[vif.rsp_tag]  = -1;
+        end
+      end
+      if (vif.req_valid === 1'b1) begin
+        stream_entry_t entry;
+        entry.request.op         = int'(vif.req_opcode);
+        entry.request.line       = longint'(vif.req_line);
+        entry.request.mask       = vif.req_mask;
+        entry.request.data       = vif.req_data;
+        entry.request.poison     = vif.req_poison;
+        entry.request.not_before = 0;
+        entry.tag                = int'(vif.req_tag);
+        entry.cycle              = cycle_now;
+        entry.answered           = 1'b0;
+        record_slot[vif.req_tag] = recorded.size();
+        recorded.push_back(entry);
+      end
+    endfunction
+
+    function void recorded_requests(output request_t requests[$], input longint from = 0,
+                                    input longint end_cycle = -1);
+      requests.delete();
+      foreach (recorded[i])
+      if (recorded[i].cycle >= from && (end_cycle < 0 || recorded[i].cycle < end_cycle))
+        requests.push_back(recorded[i].request);
+    endfunction
+
+    // send requests again in order, each after a random gap, with new response-credit timing
+    task reissue(request_t requests[$], int gap_permille, int gap_most,
+                 int credit_permille, int credit_target);
+      int generation;
+      reissue_generation++;
+      generation          = reissue_generation;
+      reissue_left        = requests.size();
+      rsp_credit_permille = credit_permille;
+      rsp_credit_target   = credit_target;
+      fork
+        reissue_run(requests, generation, gap_permille, gap_most);
+      join_none
+    endtask
+
+    task reissue_run(request_t requests[$], int generation, int gap_permille, int gap_most);
+      foreach (requests[i]) begin
+        while (queue.size() != 0 || (reissue_pause_at >= 0 && i >= reissue_pause_at)) begin
+          @(posedge vif.clk);
+          if (generation != reissue_generation) return;
+        end
+        if (gap_most > 0 && edg_rand_below(stream, 1000) < gap_permille) begin
+          repeat (1 + edg_rand_below(stream, gap_most)) @(posedge vif.clk);
+          if (generation != reissue_generation) return;
+        end
+        queue.push_back(requests[i]);
+        reissue_left--;
+      end
+    endtask
+
+    function void stop_reissue();
+      reissue_generation++;
+      reissue_left = 0;
+    endfunction
+
+    function bit reissue_done();
+      return reissue_left == 0 && queue.size() == 0;
+    endfunction
   endclass
 
 endpackage
