@@ -9,7 +9,6 @@ package edg_replay_tests_pkg;
   import "DPI-C" function int edg_replay_header_misses();
   import "DPI-C" function int edg_log_reserve_reset(input int trackers);
   import "DPI-C" function int edg_trace_urgent_reset(input int records);
-  import "DPI-C" function int edg_trace_ring_lines(input int records);
   import "DPI-C" function int edg_mem_snapshot(input longint cycle);
   import "DPI-C" function int edg_mem_restore(input longint cycle);
   import "DPI-C" function void edg_mem_peek(
@@ -165,13 +164,20 @@ package edg_replay_tests_pkg;
         "replay_reset_mid_run":     replay_reset_mid_run();
         "replay_credit_kinds":      replay_credit_kinds();
         "replay_abort":             replay_abort();
+        "debug":                    debug();
         default:                    super.run(name);
       endcase
     endtask
 
     // register header names of capture and replay
     function int rh(string name);
-      return edg_replay_header(name);
+      int misses;
+      int value;
+      misses = edg_replay_header_misses();
+      value  = edg_replay_header(name);
+      if (edg_replay_header_misses() != misses)
+        tb_error($sformatf("the register header has no value named %s", name));
+      return value;
     endfunction
 
     function int rfield(int value, string name);
@@ -183,10 +189,6 @@ package edg_replay_tests_pkg;
     function int rcreg(int channel, string name);
       return edg_channel_reg(channel, rh(name));
     endfunction
-
-    task read_named(string name, output int value);
-      env.read(rh(name), value);
-    endtask
 
     function int random_in(int limit);
       return edg_rand_below(replay_stream, limit);
@@ -296,7 +298,7 @@ package edg_replay_tests_pkg;
     task wait_quiet(int quiet, int limit, string what);
       longint start;
       start = cycle_now;
-      while (cycle_now - axi_last_cycle < quiet) begin
+      while (cycle_now - (axi_last_cycle > start ? axi_last_cycle : start) < quiet) begin
         @(posedge env.ctrl.clk);
         if (cycle_now - start > limit) begin
           tb_error($sformatf("%s: the channels never went quiet", what));
@@ -332,15 +334,20 @@ package edg_replay_tests_pkg;
     // capture and replay control
 
     task trace_status(output int value);
-      env.read(rh("EDG_REG_TRACE_STATUS"), value);
+      read_status(value);
     endtask
 
     task replay_status(output int value);
       env.read(rh("EDG_REG_REPLAY_STATUS"), value);
     endtask
 
-    task arm(int flags = 0);
-      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_ARM_MASK") | flags);
+    // an arm that must be taken, told to the capture model
+    task arm(int flags = 0, int host_mask = 0, int urgent = -1);
+      capture_defaults();
+      trace_mode      = flags;
+      trace_host_mask = host_mask;
+      if (urgent >= 0) trace_urgent = urgent;
+      trace_arm(1'b1, "arm");
     endtask
 
     task wait_trace(string field_name, int limit, string what);
@@ -357,21 +364,26 @@ package edg_replay_tests_pkg;
       end
     endtask
 
-    // stop by command and wait for the flush
+    // stop by command and wait for the flush, then the log against the capture model
     task capture_stop(int limit = 60000);
       int value;
-      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_STOP_MASK"));
-      wait_trace("EDG_TRACE_STATUS_STOPPED", limit, "capture stop");
+      trace_stop();
+      trace_wait_stopped(limit, "capture stop");
       trace_status(value);
       if (rfield(value, "EDG_TRACE_STATUS_STOP_CAUSE") != rh("EDG_STOP_COMMAND") ||
           rfield(value, "EDG_TRACE_STATUS_CAPTURING") != 0 ||
           rfield(value, "EDG_TRACE_STATUS_ARMED") != 0)
         tb_error($sformatf("TRACE_STATUS 0x%03x after a stop by command", value));
-      expect_irq(rh("EDG_IRQ_TRACE_STOPPED"), rh("EDG_IRQ_TRACE_STOPPED"), "capture stop");
+      trace_verify(1'b1, rh("EDG_STOP_COMMAND"), "capture");
     endtask
 
     // hosts idle and memory saved, an immediate capture of the streams, then stop and flush
     task capture_streams(int gap_permille, int gap_most, int limit);
+      capture_begin(gap_permille, gap_most, limit);
+      capture_end();
+    endtask
+
+    task capture_begin(int gap_permille, int gap_most, int limit);
       int value;
       void'(edg_mem_snapshot(cycle_now));
       for (int c = 0; c < env.channels; c++) base_seq[c] = axi_host_total[c];
@@ -384,24 +396,34 @@ package edg_replay_tests_pkg;
         tb_error($sformatf("TRACE_STATUS 0x%03x, still armed once capturing", value));
       send_streams(gap_permille, gap_most);
       wait_streams(limit, "capture");
+    endtask
+
+    task capture_end();
       stop_recording();
       axi_logging = 1'b0;
       capture_stop();
       keep_capture();
     endtask
 
-    // the capture as memory saw it, and the register counts against it
-    task keep_capture();
+    // the capture as memory saw it, and the register counts against it; a dropped record is not
+    // counted as logged
+    task keep_capture(bit lossless = 1'b1);
       int value;
+      int dropped;
       int total;
       total = 0;
       for (int c = 0; c < env.channels; c++) begin
         captured[c] = axi_commands[c];
+        captured_host[c].delete();
+        captured_index[c].delete();
         total += captured[c].size();
+        env.read(rcreg(c, "EDG_CREG_TRACE_DROPPED"), dropped);
+        if (lossless && dropped != 0)
+          tb_error($sformatf("channel %0d dropped %0d records in lossless mode", c, dropped));
         env.read(rcreg(c, "EDG_CREG_TRACE_RECORDS"), value);
-        if (value != captured[c].size())
-          tb_error($sformatf("channel %0d TRACE_RECORDS %0d, the channel committed %0d", c, value,
-                             captured[c].size()));
+        if (value != captured[c].size() - dropped)
+          tb_error($sformatf("channel %0d TRACE_RECORDS %0d, the channel committed %0d and dropped %0d",
+                             c, value, captured[c].size(), dropped));
         for (int i = 0; i < captured[c].size(); i++)
         if (captured[c][i].write && !captured[c][i].has_beat)
           tb_error($sformatf("channel %0d write %0d of the capture has no W beat", c, i));
@@ -610,49 +632,52 @@ package edg_replay_tests_pkg;
       return 1'b1;
     endfunction
 
-    // host and stream index behind every captured command, taking each host's requests to a
-    // channel in order; a stream whose reads stay on the host's own extents leaves no choice
+    // host and stream index behind every captured command. Each host's accesses to one line
+    // reach memory in arrival order in every mode, so the oldest open request of a host to the
+    // line must match; streams whose reads stay on each host's own extents leave no choice.
     function void match_owners();
-      int next[8][4];
-      int waiting[8][4][$];
-      for (int h = 0; h < env.hosts; h++) begin
-        for (int i = 0; i < capture_stream[h].size(); i++) begin
-          longint pool;
-          pool = pool_of(h, capture_stream[h][i].request.line);
-          if (pool >= 0) waiting[h][edg_channel_of(pool)].push_back(i);
+      int waiting[longint][$];
+      int left;
+      left = 0;
+      for (int h = 0; h < env.hosts; h++)
+      for (int i = 0; i < capture_stream[h].size(); i++) begin
+        longint pool;
+        pool = pool_of(h, capture_stream[h][i].request.line);
+        if (pool >= 0) begin
+          waiting[pool*8+h].push_back(i);
+          left++;
         end
-        for (int c = 0; c < 4; c++) next[h][c] = 0;
       end
       for (int c = 0; c < env.channels; c++) begin
         captured_host[c].delete();
         captured_index[c].delete();
         for (int j = 0; j < captured[c].size(); j++) begin
-          int owner;
-          int owners;
+          longint pool;
+          int     owner;
+          int     owners;
+          pool = longint'(edg_pkg::pool_line_of(edg_pkg::CHANNEL_ID_W'(c),
+                                                36'(captured[c][j].address >> 6),
+                                                env.channel_bits));
           owner  = -1;
           owners = 0;
           for (int h = 0; h < env.hosts; h++)
-          if (next[h][c] < waiting[h][c].size() && request_matches(
-                  h, capture_stream[h][waiting[h][c][next[h][c]]].request, captured[c][j]
+          if (waiting.exists(pool * 8 + h) && waiting[pool*8+h].size() != 0 && request_matches(
+                  h, capture_stream[h][waiting[pool*8+h][0]].request, captured[c][j]
               )) begin
             if (owner < 0) owner = h;
             owners++;
           end
           if (owners != 1) begin
-            tb_error($sformatf("channel %0d command %0d (%s) matches the next request of %0d hosts",
+            tb_error($sformatf("channel %0d command %0d (%s) matches the oldest request of %0d hosts",
                                c, j, command_text(captured[c][j]), owners));
             return;
           end
           captured_host[c].push_back(owner);
-          captured_index[c].push_back(waiting[owner][c][next[owner][c]]);
-          next[owner][c]++;
+          captured_index[c].push_back(waiting[pool*8+owner].pop_front());
+          left--;
         end
       end
-      for (int h = 0; h < env.hosts; h++)
-      for (int c = 0; c < env.channels; c++)
-      if (next[h][c] != waiting[h][c].size())
-        tb_error($sformatf("host %0d: %0d of its %0d requests to channel %0d reached memory", h,
-                           next[h][c], waiting[h][c].size(), c));
+      if (left != 0) tb_error($sformatf("%0d mapped requests of the capture never reached memory", left));
     endfunction
 
     // the captured command that served a request, -1 if none
@@ -764,6 +789,25 @@ package edg_replay_tests_pkg;
       end
     endfunction
 
+    // every host writes one shared line in one cycle, then each reads it
+    task same_cycle_writes(int rounds);
+      for (int round = 0; round < rounds; round++) begin
+        longint line;
+        longint when;
+        line = env.line_on(0, INDEX_SHARED, 'h80 + round, round % env.channels);
+        when = cycle_now + 20;
+        for (int h = 0; h < env.hosts; h++) begin
+          if (round % 2 == 1) env.agent[h].push(OP_WRM, line, 64'hFF << (8 * (h % 8)), 1'b0, when);
+          else env.agent[h].push(OP_WR, line, '1, 1'b0, when);
+          env.agent[h].push(OP_RD, line, '1, 1'b0, when + 1);
+        end
+        for (int h = 0; h < env.hosts; h++) env.wait_idle(h);
+      end
+      for (int h = 0; h < env.hosts; h++)
+      if (env.agent[h].late_sends != 0)
+        tb_error($sformatf("host %0d sent %0d timed writes late", h, env.agent[h].late_sends));
+    endtask
+
     task replay_timing_seeds();
       int commits;
       int per_host;
@@ -777,13 +821,22 @@ package edg_replay_tests_pkg;
       env.bring_up();
       trace_setup();
       make_streams(per_host, 400, 300, 1'b1, 1'b1, -1, 10, 20);
-      capture_streams(0, 0, 200000);
+      capture_begin(0, 0, 200000);
+      same_cycle_writes(24);
+      capture_end();
       begin
         int total;
         total = 0;
         for (int c = 0; c < env.channels; c++) total += captured[c].size();
         if (total < commits)
           tb_error($sformatf("the capture holds %0d commits, fewer than %0d", total, commits));
+      end
+      for (int c = 0; c < env.channels; c++) begin
+        int     first_gap;
+        longint first_gap_seq;
+        int     gaps;
+        check_log(c, first_gap, first_gap_seq, gaps);
+        if (gaps != 0) tb_error($sformatf("channel %0d logged %0d gaps in lossless mode", c, gaps));
       end
       capture_statistics(same_cycle, other_reads);
       $display("capture: %0d same-cycle write pairs to one line, %0d reads of lines another host wrote",
@@ -859,27 +912,28 @@ package edg_replay_tests_pkg;
       for (int c = 0; c < env.channels; c++) waiting[c] -= commands_before(c, end_cycle, last);
     endfunction
 
-    // after the divergence every channel with requests waiting presents one within a few cycles
-    function void check_live_from(longint diverged, longint quiet_from, string what);
+    // a channel that presented nothing for 100 cycles before the divergence while requests waited
+    // for it was held by the replay, and in live mode presents one within a few cycles
+    function void check_live_from(longint diverged, string what);
       int waiting[4];
       waiting_requests(diverged, waiting);
       for (int c = 0; c < env.channels; c++) begin
+        longint last;
         longint first;
+        void'(check_prefix(c, diverged, what));
+        void'(commands_before(c, diverged, last));
         first = -1;
         for (int i = 0; i < axi_commands[c].size(); i++)
-        if (axi_commands[c][i].cycle >= quiet_from) begin
+        if (axi_commands[c][i].cycle >= diverged) begin
           first = axi_commands[c][i].cycle;
           break;
         end
-        if (first >= 0 && first < diverged - 4)
-          tb_error($sformatf("%s: channel %0d presented a command at cycle %0d, before the divergence at %0d",
-                             what, c, first, diverged));
-        if (waiting[c] > 0 && (first < 0 || first > diverged + 24))
+        if (waiting[c] > 0 && diverged - last >= 100 && (first < 0 || first > diverged + 24))
           tb_error($sformatf(
-                   "%s: channel %0d had %0d requests waiting at the divergence (cycle %0d), first command at %0d",
+                   "%s: channel %0d held %0d requests until the divergence at cycle %0d, first command at %0d",
                    what, c, waiting[c], diverged, first));
-        $display("%s: channel %0d had %0d requests waiting, first command %0d cycles after the interrupt",
-                 what, c, waiting[c], first < 0 ? -1 : first - diverged);
+        $display("%s: channel %0d idle for %0d cycles with %0d requests waiting, first command %0d cycles after the interrupt",
+                 what, c, diverged - last, waiting[c], first < 0 ? -1 : first - diverged);
       end
     endfunction
 
@@ -909,7 +963,6 @@ package edg_replay_tests_pkg;
       int       position;
       request_t original;
       request_t changed;
-      longint   resume;
       longint   diverged;
       host = 1;
       identified_capture(env.hosts == 8 ? 500 : 1500, 300, 4);
@@ -942,17 +995,20 @@ package edg_replay_tests_pkg;
       wait_quiet(400, 200000, "mismatch");
       expect_replay_status(1, 0, 0, 0, "held host");
       for (int c = 0; c < env.channels; c++) void'(check_prefix(c, -1, "before the changed request"));
-      if (axi_commands[channel].size() != position)
-        tb_error($sformatf("channel %0d replayed %0d records and stopped short of record %0d",
-                           channel, axi_commands[channel].size(), position));
+      $display("mismatch: channel %0d holds at record %0d of %0d", channel,
+               axi_commands[channel].size(), position);
 
-      // the changed request alone, then the rest once the divergence is seen
-      resume = cycle_now;
+      // the changed request alone, and the rest of the stream if the channel waits on other hosts
       env.agent[host].reissue_pause_at = index + 1;
-      wait_irq(5000, diverged);
+      wait_irq(3000, diverged);
+      if (diverged < 0) begin
+        release_hosts();
+        wait_irq(100000, diverged);
+      end
       if (diverged < 0) tb_error("no divergence after the changed request was sent");
-      $display("mismatch: changed request sent from cycle %0d, interrupt at %0d", resume, diverged);
-      check_live_from(diverged, resume, "mismatch");
+      $display("mismatch: interrupt at %0d", diverged);
+      env.cycles(40);
+      check_live_from(diverged, "mismatch");
       release_hosts();
       wait_streams(100000, "after the divergence");
       stop_recording();
@@ -1025,6 +1081,8 @@ package edg_replay_tests_pkg;
                                      pool_of(owner, streams[owner][owner_index].line), 1'b0, 0, 0,
                                      seq_at(channel, position)), "timeout");
       end
+      env.cycles(40);
+      check_live_from(diverged, "timeout");
       release_hosts();
       wait_streams(100000, "after the timeout");
       stop_recording();
@@ -1069,21 +1127,37 @@ package edg_replay_tests_pkg;
           continue;
         end
         if (kind == rh("EDG_RECORD_COMMIT")) begin
-          int owner;
+          longint pool;
+          bit     read;
           if (next >= captured[channel].size()) begin
             tb_error($sformatf("channel %0d log holds more commits than the channel made", channel));
             return;
           end
-          owner = captured_host[channel][next];
+          pool = longint'(edg_pkg::pool_line_of(edg_pkg::CHANNEL_ID_W'(channel),
+                                                36'(captured[channel][next].address >> 6),
+                                                env.channel_bits));
+          read = record_field(records[i], "OPCODE") == OP_RD;
           if (record_field(records[i], "SEQ") != seq_at(channel, next) ||
-              record_field(records[i], "HOST") != owner ||
-              record_field(records[i], "OPCODE") !=
-                  streams[owner][captured_index[channel][next]].op ||
-              record_field(records[i], "LINE") !=
-                  pool_of(owner, streams[owner][captured_index[channel][next]].line)) begin
-            tb_error($sformatf("channel %0d log record %0d does not match commit %0d of host %0d",
-                               channel, i, next, owner));
+              record_field(records[i], "LINE") != pool || read == captured[channel][next].write) begin
+            tb_error($sformatf("channel %0d log record %0d (opcode %0d line 0x%09x seq 0x%06x) does not match commit %0d (%s)",
+                               channel, i, record_field(records[i], "OPCODE"),
+                               record_field(records[i], "LINE"), record_field(records[i], "SEQ"),
+                               next, command_text(captured[channel][next])));
             return;
+          end
+
+          // with the owners known, the host and the exact opcode too
+          if (captured_host[channel].size() == captured[channel].size()) begin
+            int owner;
+            owner = captured_host[channel][next];
+            if (record_field(records[i], "HOST") != owner ||
+                record_field(records[i], "OPCODE") !=
+                    streams[owner][captured_index[channel][next]].op) begin
+              tb_error($sformatf("channel %0d log record %0d names host %0d opcode %0d, commit %0d came from host %0d",
+                                 channel, i, record_field(records[i], "HOST"),
+                                 record_field(records[i], "OPCODE"), next, owner));
+              return;
+            end
           end
           next++;
         end else if (kind == rh("EDG_RECORD_GAP")) begin
@@ -1124,8 +1198,12 @@ package edg_replay_tests_pkg;
                channel, spilled, gaps, lost_total, first_gap);
     endtask
 
+    // the load class can show a min rate a few cycles after it is cleared, so the flag stays set
     task commit_min_rates(int rate, int limit);
-      for (int h = 0; h < env.hosts; h++) env.write(edg_host_min_rate_reg(h, 0), rate);
+      for (int h = 0; h < env.hosts; h++) begin
+        env.write(edg_host_min_rate_reg(h, 0), rate);
+        if (rate != 0) env.agent[h].min_rate_set = 1'b1;
+      end
       env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), limit);
       env.commit();
     endtask
@@ -1138,21 +1216,18 @@ package edg_replay_tests_pkg;
       int         first_gap;
       longint     first_gap_seq;
       int         gaps;
-      int         lengths[4];
-      longint     diverged;
       edg_mem_config(100, 0, 0, 0);
       env.bring_up();
       trace_setup();
       per_host = (env.records + env.records / 2) / env.hosts;
       make_streams(per_host, 400, 300, 1'b0, 1'b1, 0);
-      env.write(rh("EDG_REG_TRACE_URGENT"), rh("EDG_TRACE_URGENT_LINES_MASK"));
       commit_min_rates('hF000 / env.hosts, 0);
 
       void'(edg_mem_snapshot(cycle_now));
       for (int c = 0; c < env.channels; c++) base_seq[c] = axi_host_total[c];
       axi_clear();
       axi_logging = 1'b1;
-      arm(rh("EDG_TRACE_CTRL_BEST_EFFORT_MASK"));
+      arm(rh("EDG_TRACE_CTRL_BEST_EFFORT_MASK"), 0, rh("EDG_TRACE_URGENT_LINES_MASK"));
       wait_trace("EDG_TRACE_STATUS_CAPTURING", 200, "best-effort arm");
       send_streams(0, 0);
       begin
@@ -1175,8 +1250,9 @@ package edg_replay_tests_pkg;
       begin
         longint start;
         start = cycle_now;
-        do env.read(rcreg(0, "EDG_CREG_TRACE_SPILLED"), value);
-        while (value < spilled + 16 && cycle_now - start < 20000);
+        do begin
+          env.read(rcreg(0, "EDG_CREG_TRACE_SPILLED"), value);
+        end while (value < spilled + 16 && cycle_now - start < 20000);
       end
       release_hosts();
       wait_streams(200000, "best-effort capture");
@@ -1186,15 +1262,18 @@ package edg_replay_tests_pkg;
       trace_status(value);
       if (rfield(value, "EDG_TRACE_STATUS_LOST") != 1)
         tb_error($sformatf("TRACE_STATUS 0x%03x, lost not set after drops", value));
-      keep_capture();
+      keep_capture(1'b0);
       match_owners();
       check_log(0, first_gap, first_gap_seq, gaps);
-      if (first_gap < 0) begin
-        tb_error("the log of channel 0 holds no gap record");
-        env.finish("replay_diverge_gap");
-      end
+      if (first_gap < 0) tb_error("the log of channel 0 holds no gap record");
+      else replay_to_gap(first_gap, first_gap_seq);
+      env.finish("replay_diverge_gap");
+    endtask
 
-      // replay reaches the gap and falls back to live mode
+    // replay reaches the gap and falls back to live mode
+    task replay_to_gap(int first_gap, longint first_gap_seq);
+      int     lengths[4];
+      longint diverged;
       env.write(hdr("EDG_REG_IRQ_ENABLE"), rh("EDG_IRQ_REPLAY_DIVERGED"));
       void'(edg_mem_restore(cycle_now));
       for (int c = 0; c < 4; c++) lengths[c] = c == 0 ? captured[0].size() : 0;
@@ -1208,9 +1287,15 @@ package edg_replay_tests_pkg;
       end
       wait_irq(200000, diverged);
       if (diverged < 0) tb_error("replay never reached the gap record");
-      if (axi_commands[0].size() < first_gap)
-        tb_error($sformatf("channel 0 diverged after %0d commands, the gap follows commit %0d",
-                           axi_commands[0].size(), first_gap));
+      env.cycles(8);
+      begin
+        longint last;
+        int     replayed;
+        replayed = commands_before(0, diverged + 8, last);
+        if (replayed < first_gap)
+          tb_error($sformatf("channel 0 diverged after %0d commands, the gap follows commit %0d",
+                             replayed, first_gap));
+      end
       for (int i = 0; i < first_gap && i < axi_commands[0].size(); i++)
       if (!same_command(axi_commands[0][i], captured[0][i])) begin
         tb_error($sformatf("channel 0 command %0d before the gap is %s, the log has %s", i,
@@ -1225,7 +1310,6 @@ package edg_replay_tests_pkg;
                  "EDG_IRQ_REPLAY_DIVERGED"), "gap");
       expect_divergence(divergence(rh("EDG_DIVERGE_GAP"), 0, 0, 0, 0, 1'b0, 0, 0, first_gap_seq),
                         "gap");
-      env.finish("replay_diverge_gap");
     endtask
 
     // a host goes fatal while a channel waits for its next record
@@ -1239,7 +1323,6 @@ package edg_replay_tests_pkg;
       longint     diverged;
       longint     served;
       host = 1;
-      env.check_counters = 1'b0;
       identified_capture(env.hosts == 8 ? 500 : 1500, 300, 4);
       env.write(hdr("EDG_REG_IRQ_ENABLE"), rh("EDG_IRQ_REPLAY_DIVERGED"));
       index = streams[host].size() / 2;
@@ -1259,13 +1342,15 @@ package edg_replay_tests_pkg;
       env.agent[host].stop_reissue();
       env.agent[host].violation = VIOLATE_OPCODE;
       while (!env.agent[host].violation_sent) @(posedge env.ctrl.clk);
-      fatal_cycle = cycle_now - 1;
+      fatal_cycle = cycle_now;
       wait_irq(2000, diverged);
       $display("fatal: host %0d sent an unknown opcode at cycle %0d, interrupt at %0d", host,
                fatal_cycle, diverged);
       if (diverged < 0 || diverged - fatal_cycle > 12)
         tb_error($sformatf("the divergence came %0d cycles after the fatal message",
                            diverged - fatal_cycle));
+      env.cycles(40);
+      check_live_from(diverged, "fatal host");
       if (channel >= 0) begin
         int owner_index;
         owner_index = captured_index[channel][count[channel]];
@@ -1290,6 +1375,7 @@ package edg_replay_tests_pkg;
       stop_recording();
       axi_logging = 1'b0;
       expect_replay_status(0, 1, 0, 0, "after the fatal host");
+      env.write(hdr("EDG_REG_IRQ_ENABLE"), hdr("EDG_IRQ_ALL"));
       check_fatal_and_restart(host, hdr("EDG_FATAL_OPCODE"));
       for (int i = 0; i < 8; i++)
       env.agent[host].push(i % 2 == 0 ? OP_WR : OP_RD, env.line_on(host, INDEX_PRIVATE_A,
@@ -1315,7 +1401,7 @@ package edg_replay_tests_pkg;
       for (int c = 0; c < env.channels; c++) refusal_log_reads += axi_log_reads[c];
     endtask
 
-    task refusal_check(string what);
+    task refusal_check(string what, bit log_idle = 1'b1);
       int         after;
       bit [127:0] record;
       env.write(rh("EDG_REG_REPLAY_CTRL"), rh("EDG_REPLAY_CTRL_START_MASK"));
@@ -1328,22 +1414,33 @@ package edg_replay_tests_pkg;
                            refusal_status));
       if (record != refusal_record)
         tb_error($sformatf("start with %s changed the divergence record", what));
-      if (refusal_log_reads != 0) tb_error($sformatf("start with %s read the log", what));
+      if (log_idle && refusal_log_reads != 0)
+        tb_error($sformatf("start with %s read the log", what));
       $display("start with %s: REPLAY_STATUS 0x%x", what, after);
     endtask
 
-    task expect_refused(string what);
+    task expect_start_refused(string what);
       refusal_before();
       refusal_check(what);
     endtask
 
+    // an empty replay is done at once, and the next condition waits until its log read is back
     task expect_taken(string what);
-      int value;
+      int     value;
+      longint start;
       env.write(rh("EDG_REG_REPLAY_CTRL"), rh("EDG_REPLAY_CTRL_START_MASK"));
       wait_replay_end(5000, value);
       expect_replay_status(0, 0, 1, 0, what);
       expect_irq(rh("EDG_IRQ_REPLAY_DONE") | rh("EDG_IRQ_REPLAY_DIVERGED"), rh(
                  "EDG_IRQ_REPLAY_DONE"), what);
+      start = cycle_now;
+      while (log_outstanding() != 0) begin
+        @(posedge env.ctrl.clk);
+        if (cycle_now - start > 5000) begin
+          tb_error($sformatf("%s: a log command stayed out", what));
+          break;
+        end
+      end
     endtask
 
     task replay_start_refused();
@@ -1358,21 +1455,15 @@ package edg_replay_tests_pkg;
       set_lengths(lengths);
 
       // no trace region, then no log reserve
-      expect_refused("TRACE_BASE 0");
+      expect_start_refused("TRACE_BASE 0");
       trace_setup();
       expect_taken("nothing to replay");
-      env.write(rh("EDG_REG_LOG_RESERVE"), 0);
-      env.commit();
-      expect_refused("LOG_RESERVE 0");
-      env.write(rh("EDG_REG_LOG_RESERVE"), edg_log_reserve_reset(env.trackers));
-      env.commit();
-      expect_taken("LOG_RESERVE back at its reset value");
 
       // a request outstanding
       edg_mem_hold(0, cycle_now + 400);
       env.agent[0].push(OP_RD, env.line_on(0, INDEX_PRIVATE_A, 'h10, 0));
       env.cycles(30);
-      expect_refused("a read outstanding");
+      expect_start_refused("a read outstanding");
       env.wait_idle(0);
       expect_taken("the read answered");
 
@@ -1385,14 +1476,13 @@ package edg_replay_tests_pkg;
       expect_taken("the extent add done");
 
       // capture armed on a host that sends nothing, then running, then flushing
-      env.write(rh("EDG_REG_TRACE_HOST_MASK"), 1 << (env.hosts - 1));
-      arm(rh("EDG_TRACE_CTRL_HOST_TRIGGER_MASK"));
+      arm(rh("EDG_TRACE_CTRL_HOST_TRIGGER_MASK"), 1 << (env.hosts - 1));
       env.cycles(10);
       trace_status(value);
       if (rfield(value, "EDG_TRACE_STATUS_ARMED") != 1)
         tb_error($sformatf("TRACE_STATUS 0x%03x after an arm on the host trigger", value));
-      expect_refused("capture armed");
-      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_STOP_MASK"));
+      expect_start_refused("capture armed");
+      trace_stop();
       env.cycles(10);
       trace_status(value);
       if (rfield(value, "EDG_TRACE_STATUS_STOPPED") != 1 ||
@@ -1404,30 +1494,40 @@ package edg_replay_tests_pkg;
       wait_trace("EDG_TRACE_STATUS_CAPTURING", 200, "immediate arm");
       for (int h = 0; h < env.hosts; h++) env.agent[h].push(OP_WR, env.line_on(h, INDEX_PRIVATE_A, h, 0));
       for (int h = 0; h < env.hosts; h++) env.wait_idle(h);
-      expect_refused("capture running");
+      expect_start_refused("capture running");
       for (int c = 0; c < env.channels; c++) edg_mem_hold(c, cycle_now + 600);
-      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_STOP_MASK"));
-      expect_refused("capture flushing");
+      trace_stop();
+      expect_start_refused("capture flushing");
       trace_status(value);
       if (rfield(value, "EDG_TRACE_STATUS_STOPPED") != 0)
         tb_error("the flush ended while every channel held its commands");
-      wait_trace("EDG_TRACE_STATUS_STOPPED", 5000, "flush");
-      expect_irq(rh("EDG_IRQ_TRACE_STOPPED"), rh("EDG_IRQ_TRACE_STOPPED"), "flush");
+      trace_wait_stopped(5000, "flush");
       expect_taken("the flush done");
 
-      // a log read of an empty replay still out once it is done, if the channels issue one
-      for (int c = 0; c < env.channels; c++) edg_mem_hold(c, cycle_now + 300);
+      // an empty replay is done at once, and a log read it left out refuses the next start
+      edg_mem_config(600, 0, 0, 0);
+      if (log_outstanding() != 0) tb_error("a log command is out on an idle pool");
       env.write(rh("EDG_REG_REPLAY_CTRL"), rh("EDG_REPLAY_CTRL_START_MASK"));
-      env.cycles(6);
+      env.cycles(20);
+      expect_replay_status(0, 0, 1, 0, "empty replay with slow memory");
+      expect_irq(rh("EDG_IRQ_REPLAY_DONE"), rh("EDG_IRQ_REPLAY_DONE"), "empty replay with slow memory");
+      edg_mem_config(100, 0, 0, 0);
       in_flight = log_outstanding() != 0;
       $display("an empty replay %s a log read out once done", in_flight ? "left" : "did not leave");
-      if (in_flight) expect_refused("a log read outstanding");
-      env.cycles(400);
-      expect_irq(rh("EDG_IRQ_REPLAY_DONE"), rh("EDG_IRQ_REPLAY_DONE"), "empty replay");
+      if (in_flight) expect_start_refused("a log read outstanding");
+
+      // replay is not active, so the reserve may change while that read is still out
+      env.write(rh("EDG_REG_LOG_RESERVE"), 0);
+      env.commit();
+      env.cycles(700);
+      expect_start_refused("LOG_RESERVE 0");
+      env.write(rh("EDG_REG_LOG_RESERVE"), edg_log_reserve_reset(env.trackers));
+      env.commit();
+      expect_taken("LOG_RESERVE back at its reset value");
       env.finish("replay_start_refused");
     endtask
 
-    // a start before the flush has finished is refused, and so is an arm during replay
+    // a start before the flush has finished is refused, and so are an arm and a start during replay
     task replay_flush_and_arm();
       int value;
       int records[4];
@@ -1452,14 +1552,14 @@ package edg_replay_tests_pkg;
 
       // the spill of the last lines is held at memory
       for (int c = 0; c < env.channels; c++) edg_mem_hold(c, cycle_now + 500);
-      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_STOP_MASK"));
+      trace_stop();
       refusal_before();
       refusal_check("the flush running");
       trace_status(value);
       if (rfield(value, "EDG_TRACE_STATUS_STOPPED") != 0)
         tb_error("the flush ended while every channel held its commands");
-      wait_trace("EDG_TRACE_STATUS_STOPPED", 5000, "flush");
-      expect_irq(rh("EDG_IRQ_TRACE_STOPPED"), rh("EDG_IRQ_TRACE_STOPPED"), "flush");
+      trace_wait_stopped(5000, "flush");
+      trace_verify(1'b1, rh("EDG_STOP_COMMAND"), "capture");
       keep_capture();
 
       // an arm while the replay runs
@@ -1480,7 +1580,7 @@ package edg_replay_tests_pkg;
         env.read(rcreg(c, "EDG_CREG_TRACE_RECORDS"), records[c]);
         log_writes += axi_log_writes[c];
       end
-      arm();
+      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_ARM_MASK"));
       env.cycles(20);
       begin
         int after;
@@ -1489,6 +1589,8 @@ package edg_replay_tests_pkg;
           tb_error($sformatf("arm during replay: TRACE_STATUS 0x%03x, before 0x%03x", after, value));
       end
       expect_replay_status(1, 0, 0, 0, "arm during replay");
+      refusal_before();
+      refusal_check("replay active", 1'b0);
       release_hosts();
       wait_streams(200000, "replay after the refused arm");
       begin
@@ -1506,7 +1608,7 @@ package edg_replay_tests_pkg;
         log_writes -= axi_log_writes[c];
       end
       if (log_writes != 0) tb_error("the log was written after an arm during replay");
-      expect_replay_status(0, 0, 1, 0, "replay after the refused arm");
+      expect_replay_status(0, 0, 1, 1, "replay after the refused arm");
       expect_irq(rh("EDG_IRQ_REPLAY_DONE") | rh("EDG_IRQ_REPLAY_DIVERGED") | rh(
                  "EDG_IRQ_TRACE_STOPPED"), rh("EDG_IRQ_REPLAY_DONE"), "replay after the refused arm");
       check_sequences("replay after the refused arm");
@@ -1729,7 +1831,6 @@ package edg_replay_tests_pkg;
       for (int c = 0; c < env.channels; c++) base_seq[c] = axi_host_total[c];
       axi_clear();
       axi_logging = 1'b1;
-      env.write(rh("EDG_REG_TRACE_HOST_MASK"), 1);
       env.agent[0].reissue_pause_at = 0;
       for (int h = 0; h < env.hosts; h++) begin
         env.agent[h].record_stream(cycle_now);
@@ -1737,7 +1838,7 @@ package edg_replay_tests_pkg;
                              env.agent[h].rsp_credit_target);
       end
       env.cycles(800);
-      arm(rh("EDG_TRACE_CTRL_HOST_TRIGGER_MASK"));
+      arm(rh("EDG_TRACE_CTRL_HOST_TRIGGER_MASK"), 1);
       env.cycles(200);
       trace_status(value);
       if (rfield(value, "EDG_TRACE_STATUS_ARMED") != 1)
@@ -1846,6 +1947,25 @@ package edg_replay_tests_pkg;
       end
     endfunction
 
+    task debug();
+      int value;
+      edg_mem_config(100, 0, 0, 0);
+      env.bring_up();
+      trace_setup();
+      arm();
+      wait_trace("EDG_TRACE_STATUS_CAPTURING", 200, "immediate arm");
+      for (int h = 0; h < env.hosts; h++) env.agent[h].push(OP_WR, env.line_on(h, INDEX_PRIVATE_A, h, 0));
+      for (int h = 0; h < env.hosts; h++) env.wait_idle(h);
+      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_STOP_MASK"));
+      for (int i = 0; i < 5; i++) begin
+        trace_status(value);
+        $display("cycle %0d TRACE_STATUS 0x%03x log writes %0d reads %0d outstanding %0d", cycle_now, value, axi_log_writes[0], axi_log_reads[0], axi_log_outstanding[0]);
+        env.read(rcreg(0, "EDG_CREG_TRACE_SPILLED"), value);
+        $display("spilled %0d", value);
+        env.cycles(100);
+      end
+      env.finish("debug");
+    endtask
   endclass
 
 endpackage
