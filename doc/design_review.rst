@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10) and again once the design was settled (DR11 to DR16). Every case below held for the plan, and the plan was fixed as stated. Capture and replay are not built yet, so the cases that concern them (DR4, DR7, DR10 and DR12) have no test yet, and their fixes stand in the specification only.
+The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), and a third time for capture and replay before those units were built (DR17 to DR21). The third round was made by reading the plan and the specification only. Every case below held for the plan, and the plan was fixed as stated.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +37,7 @@ The architecture plan was checked against concrete failing cases before design w
      - Capture gives a request tag 3. Under the replay timing seed tag 3 is still busy and the host uses tag 4, so replay reports a false divergence.
      - requirement missed
      - Replay matches host, opcode and line address. The tag is kept in the record for the trace only.
-     - * None, capture and replay are not built, and the replay test with tags allocated by completion timing under several seeds comes with them
+     - * replay_timing_seeds, hosts that allocate tags by completion timing, reissued under three timing seeds
    * - DR5
      - A write W to extent E waits behind a backlog when E is released. Reads of the same host to another extent on an idle channel complete first, a completion count reaches its snapshot, the release reports done, E is granted to another host and W lands in its memory. A request that read the map just before the clear was not counted in the snapshot either.
      - data corruption, isolation breach
@@ -52,7 +52,8 @@ The architecture plan was checked against concrete failing cases before design w
      - Capture in live mode with seq 10 a write to A in flight, seq 11 a read of A held and seq 12 a read of B. Memory sees AW A, AR B, AR A, while replay in commit order gives AW A, AR A, AR B. The log matches the replay but not the captured run.
      - requirement missed
      - While capturing, a channel issues in strict commit order, as in replay (see DR12).
-     - * None, capture and replay are not built, and the replay test comparing the captured AXI order, the log and the replayed AXI order comes with them
+     - * trace_full_random, the captured AXI order against the log
+       * replay_timing_seeds, the replayed AXI order against the captured one
    * - DR8
      - Seven aggressors saturate a channel. With 192 IDs free the DRAM controller queues about 150 to 180 commands, and the victim read waits there after winning arbitration at once, which adds about 100 cycles.
      - target missed
@@ -70,7 +71,7 @@ The architecture plan was checked against concrete failing cases before design w
      - Counting spill beats as memory work makes the logging cost zero by construction, while hosts lose 20% of their throughput to one line of records per four commits.
      - target measure not honest
      - Logging cost is measured on host-served throughput. Full-rate capture is a listed miss with its 20% floor, and a triggered capture of at most a fifth of the commits is reported beside it. The log requester has a tracker reserve for its share of the bandwidth-delay product.
-     - * None, the trace logger is not built, and the logging-cost runs at full rate and at triggered capture come with it
+     - * trace_logging_cost, host-served throughput with capture of every commit and with a triggered capture of a fifth of them
    * - DR11
      - A release completes while a request that read the old map entry is still in ingress and not yet counted.
      - data corruption, isolation breach
@@ -80,8 +81,8 @@ The architecture plan was checked against concrete failing cases before design w
    * - DR12
      - During capture one host repeating a line stalls its channel for every host, because the issue queue is strictly ordered and the repeated request waits at its head.
      - isolation breach (stall)
-     - During capture and replay a queue head whose channel line is in flight on its channel is not eligible, so a committed request never waits in the issue queue. The rule is in the specification and is not built, because capture is not built.
-     - * None, capture is not built, and the case is in the test plan
+     - During capture and replay a queue head whose channel line is in flight on its channel is not eligible, so a committed request never waits in the issue queue.
+     - * trace_hot_line, the other hosts' p99 read latency and the channel throughput while one host repeats a line
    * - DR13
      - With one minimum bucket per host, a host whose reservation is concentrated on one channel spends its tokens on grants to other channels, so the reserved channel is not protected.
      - target missed
@@ -106,4 +107,38 @@ The architecture plan was checked against concrete failing cases before design w
      - hang
      - The header slots are split into a read share and a write share, and credits of each kind are returned only against their own share.
      - * credit_shares
+       * replay_credit_kinds, a replayed stream whose writes wait behind reads of the same host
        * protocol models (make model), counterexample MS-1 with the shares removed
+   * - DR17
+     - While capturing, host 0 queues a write of line X and then a read of X. The write is picked in one cycle, and the eligibility for the next pick was formed before the write was known, so the read is picked at once, links behind the write in the hazard unit and waits about one memory round trip at the head of the strict issue queue, stalling every host on the channel. Two hosts granted one line in consecutive cycles fail the same way. When capture ends with such an entry waiting, younger entries in live order can pass it.
+     - isolation breach, requirement missed
+     - A line counts as in flight from its pick, so the pick of the previous cycle and the same cycle are covered by registered head-to-head and head-to-next-entry matches and a compare against the registered grant. Entries committed under the rule carry a strict flag, and strict issue ends only after the last strict entry has issued.
+     - * trace_write_read_back, no loss of channel throughput
+       * trace_same_cycle_pair
+       * dv/unit/arbiter and dv/unit/hazard testbenches, and the hazard checker's assertion that a strict entry never links behind a predecessor
+   * - DR18
+     - The log requester's reserve resets to 0 while the host reserves may take every tracker entry, so the spill never gets an entry. Lossless capture fills the ring, holds every host on the channel, and through the credit rule every host everywhere, and a stop cannot flush. A host withholding response credits can hold the shared pool with the same result, and an urgent level above the hold level with an in-flight limit of 0 never grants the spill.
+     - hang
+     - LOG_RESERVE resets to a non-zero value and counts in the sum of reserves, arm and replay start are refused while it is 0, the log requester is first class whenever the lossless hold is on, and the hold applies only while capture runs or flushes.
+     - * trace_reserve_withhold, every host reserve at its largest and a host withholding response credits
+       * trace_arm_refused
+       * trace_ring_lossless
+   * - DR19
+     - During replay, host 3 goes fatal before it sends the request that the next record names. No mismatch arises, the other hosts fill their channel shares and their credits stop on every channel until the replay timeout, or for ever with a timeout of 0.
+     - hang, isolation breach
+     - A named host that is fatal or whose port is not active raises a divergence at once, with a cause of its own. The specification states that a timeout of 0 can hang a replay.
+     - * replay_host_fatal
+       * dv/unit/replay testbench
+   * - DR20
+     - A replay start is accepted right after a stop, before the flush has ended. Log reads then share the ring with lines not yet spilled and can pass spill writes to the same region line on AXI, so stale records are replayed. A replay start while armed, or an arm during replay, puts both on one ring and one region.
+     - lost records, false divergence
+     - A replay start needs an idle pool, which includes no capture armed, running or flushing and no log command in flight, and an arm is refused while replay is active.
+     - * replay_flush_and_arm, a start before the flush has ended and an arm during replay
+       * replay_start_refused
+       * dv/unit/trace_control testbench
+   * - DR21
+     - A host trigger fires on host 0 while the pool is loaded. Host 1's write to Z on a backed-up channel commits after the start and is logged, its earlier read of X on an idle channel committed before the start and is not, and its later read of Y is logged. In replay host 1 cannot skip the read of X, so the first record mismatches, and the memory contents at the start are not defined either.
+     - requirement missed
+     - The start is a cut in arrival time. Exactly the requests that arrive at or after the cut are logged, and on each channel a post-cut head waits until every pre-cut request for the channel has committed. The start record carries the cut time.
+     - * trace_triggered_under_load, the logged set against the cut and the order of pre-cut and post-cut commits
+       * replay_triggered_cut, each host reissuing its stream from the cut

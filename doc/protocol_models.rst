@@ -1,8 +1,8 @@
 Protocol models
 ---------------
 
-The ordering and replay rules of the pool are checked in two Murphi models
-before the hazard unit and the replay sequencer are built. The message model
+The ordering and replay rules of the pool were checked in two Murphi models
+before the hazard unit and the replay sequencer were built. The message model
 (``model/edg_messages.m``) covers hosts, credits, channel queues, commit,
 same-line chaining, memory, responses, capture and replay. The hazard model
 (``model/edg_hazard.m``) steps one channel's hazard unit cycle by cycle. Both
@@ -246,6 +246,17 @@ extent, although the design counts every request of the host, which only
 delays a release. With three requests per host the replay case ran past
 five minutes (24.8 million states at the limit, not finished), so the model
 is cut to two requests per host.
+
+The replay argument of the model rests on FIFO channel queues per host,
+monotone admission through the read and write shares, and the same
+allowances in capture and replay. The capture and replay units as built keep
+all three, so the models were not run again for them. The model does not
+contain the capture rule's in-flight test, the rule that a host is not
+granted in two consecutive cycles under it, the start drain, or a channel's
+return to live mode at the end of its own log. The first three delay a grant
+until a command completes at memory or until the next cycle, and the last
+allows grants on a channel that no longer waits for a record, but the model
+does not check them.
 
 Results
 ~~~~~~~

@@ -262,3 +262,20 @@ The hazard unit and the arbiter have benches of their own with independent
 models (``dv/unit/hazard``, ``dv/unit/arbiter``). The ingress, extent table,
 QoS, register, tracker and response units and the RAM wrappers have benches
 too. The hazard bench replays the counterexamples of the hazard model.
+
+The capture and replay units have benches with independent models as well:
+
+* ``dv/unit/logger``: record packing, gap records, ring wrap, the lossless
+  hold, the one-port arbitration of the ring, padding and flush, the record
+  limit, the full-region stop with a small region, and replay fill from log
+  read data returned out of order.
+* ``dv/unit/replay``: the record stream, the gate handshake at half rate,
+  REPLAY_LENGTH and stop records, and mismatch, timeout, gap and fatal-host
+  divergences with every field of the record.
+* ``dv/unit/trace_control``: both controls, with every arm and replay
+  refusal, each trigger and stop cause, simultaneous triggers, the window
+  across the wrap, flush, done, the first of simultaneous divergences and
+  abort.
+* ``dv/unit/arbiter`` and ``dv/unit/hazard`` also cover the capture rule, the
+  start drain, the hold of young heads and strict issue per entry, and
+  ``dv/unit/tracker`` the log commands.
