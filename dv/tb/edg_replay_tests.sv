@@ -5,8 +5,6 @@ package edg_replay_tests_pkg;
   import edg_pool_tests_pkg::*;
   import edg_trace_tests_pkg::*;
 
-  import "DPI-C" function int edg_replay_header(input string name);
-  import "DPI-C" function int edg_replay_header_misses();
   import "DPI-C" function int edg_log_reserve_reset(input int trackers);
   import "DPI-C" function int edg_trace_urgent_reset(input int records);
   import "DPI-C" function int edg_mem_snapshot(input longint cycle);
@@ -122,16 +120,16 @@ package edg_replay_tests_pkg;
   function automatic longint field_of(bit [127:0] record, string name);
     int shift;
     int bits;
-    shift = edg_replay_header({name, "_SHIFT"});
-    bits  = edg_replay_header({name, "_BITS"});
+    shift = edg_header({name, "_SHIFT"});
+    bits  = edg_header({name, "_BITS"});
     return longint'((record >> shift) & ((128'd1 << bits) - 1));
   endfunction
 
   function automatic bit [127:0] field_in(longint value, string name);
     int shift;
     int bits;
-    shift = edg_replay_header({name, "_SHIFT"});
-    bits  = edg_replay_header({name, "_BITS"});
+    shift = edg_header({name, "_SHIFT"});
+    bits  = edg_header({name, "_BITS"});
     return (128'(value) & ((128'd1 << bits) - 1)) << shift;
   endfunction
 
@@ -164,20 +162,13 @@ package edg_replay_tests_pkg;
         "replay_reset_mid_run":     replay_reset_mid_run();
         "replay_credit_kinds":      replay_credit_kinds();
         "replay_abort":             replay_abort();
-        "debug":                    debug();
         default:                    super.run(name);
       endcase
     endtask
 
     // register header names of capture and replay
     function int rh(string name);
-      int misses;
-      int value;
-      misses = edg_replay_header_misses();
-      value  = edg_replay_header(name);
-      if (edg_replay_header_misses() != misses)
-        tb_error($sformatf("the register header has no value named %s", name));
-      return value;
+      return env.hdr(name);
     endfunction
 
     function int rfield(int value, string name);
@@ -1946,26 +1937,6 @@ package edg_replay_tests_pkg;
                              record_field(records[0], "TIME"), cut_time));
       end
     endfunction
-
-    task debug();
-      int value;
-      edg_mem_config(100, 0, 0, 0);
-      env.bring_up();
-      trace_setup();
-      arm();
-      wait_trace("EDG_TRACE_STATUS_CAPTURING", 200, "immediate arm");
-      for (int h = 0; h < env.hosts; h++) env.agent[h].push(OP_WR, env.line_on(h, INDEX_PRIVATE_A, h, 0));
-      for (int h = 0; h < env.hosts; h++) env.wait_idle(h);
-      env.write(rh("EDG_REG_TRACE_CTRL"), rh("EDG_TRACE_CTRL_STOP_MASK"));
-      for (int i = 0; i < 5; i++) begin
-        trace_status(value);
-        $display("cycle %0d TRACE_STATUS 0x%03x log writes %0d reads %0d outstanding %0d", cycle_now, value, axi_log_writes[0], axi_log_reads[0], axi_log_outstanding[0]);
-        env.read(rcreg(0, "EDG_CREG_TRACE_SPILLED"), value);
-        $display("spilled %0d", value);
-        env.cycles(100);
-      end
-      env.finish("debug");
-    endtask
   endclass
 
 endpackage
