@@ -587,7 +587,7 @@ immediate (4)  no trigger is enabled, and capture starts in the arm cycle
 
 Host and range triggers are evaluated at decode, so a triggering request always passes the decode checks and is always logged. The window test is modular: time t is inside when (t - start) mod 2^48 < (end - start) mod 2^48, so a wrap of the time base inside a window is harmless, and a window whose start equals its end is empty.
 
-The start of a capture is a cut in arrival time. The cut is the arrival time of the triggering request for host and range triggers (the earliest arrival when several requests trigger in one cycle), the first time base value inside the window for the window trigger, and the time base in the arm cycle for an immediate start. When several triggers fire in one cycle, the cause recorded is the one whose cut is earliest, host before range before window on a tie. The start record carries the cut time.
+The start of a capture is a cut in arrival time. The cut is the arrival time of the triggering request for host and range triggers (the earliest arrival when several requests trigger in one cycle), the first time base value inside the window for the window trigger, and the time base in the arm cycle for an immediate start. When several triggers fire in one cycle, the cause recorded is the one whose cut is earliest, host before range before window on a tie. The start record carries the cut time. Arrival times are compared with the cut modulo 2^48 as well: a request is post-cut when (arrival - cut) mod 2^48 < 2^47.
 
 While capture is armed, a queue head is not eligible for a grant until its age (time base minus arrival time) is at least 8 cycles in the cycle of the pick. This costs at most three cycles of latency while armed and ensures that no request that arrived at or after the cut has committed before the start reaches the channels.
 
