@@ -397,46 +397,14 @@ package edg_pool_tests_pkg;
 
     // restart, then check that request and response credits both start from zero
     task restart_from_zero(int host, int cause_expected);
-      int     fatal;
-      int     cause;
-      int     active;
-      int     outstanding;
-      int     ups;
       longint answered_before;
-      longint start;
-      host_status(host, fatal, cause, active, outstanding);
-      if (fatal != 1 || cause != cause_expected || active != 0)
-        tb_error($sformatf(
-                 "host %0d STATUS fatal %0d cause %0d active %0d, expected fatal cause %0d",
-                 host,
-                 fatal,
-                 cause,
-                 active,
-                 cause_expected
-                 ));
-      start = cycle_now;
-      while (outstanding != 0) begin
-        host_status(host, fatal, cause, active, outstanding);
-        if (cycle_now - start > 20000) begin
-          tb_error($sformatf("host %0d keeps %0d outstanding after going fatal", host, outstanding
-                   ));
-          break;
-        end
-      end
+      expect_fatal(host, cause_expected);
+      wait_drained(host);
 
       // the host advertises no response credit until it has sent requests
       env.agent[host].rearm();
       env.agent[host].rsp_credit_target = 0;
-      ups = env.agent[host].came_up;
-      env.write(env.hreg(host, "EDG_HREG_CTRL"), hdr("EDG_HOST_CTRL_RESTART_MASK"));
-      start = cycle_now;
-      while (env.agent[host].came_up == ups) begin
-        @(posedge env.ctrl.clk);
-        if (cycle_now - start > 200) begin
-          tb_error($sformatf("host %0d did not come back after restart", host));
-          break;
-        end
-      end
+      restart_port(host);
       env.cycles(100);
       check_fresh_credits(host);
 

@@ -555,15 +555,12 @@ package edg_tests_pkg;
       end
     endtask
 
-    // fatal state seen in the registers, then a restart once the host is drained
-    task check_fatal_and_restart(int host, int cause_expected);
+    // STATUS of a host that went fatal
+    task expect_fatal(int host, int cause_expected);
       int fatal;
       int cause;
       int active;
       int outstanding;
-      int value;
-      int ups;
-      longint start;
       host_status(host, fatal, cause, active, outstanding);
       if (fatal != 1 || cause != cause_expected || active != 0)
         tb_error($sformatf(
@@ -574,6 +571,51 @@ package edg_tests_pkg;
                  active,
                  cause_expected
                  ));
+    endtask
+
+    // the outstanding count of a fatal host falls to zero
+    task wait_drained(int host);
+      int     fatal;
+      int     cause;
+      int     active;
+      int     outstanding;
+      longint start;
+      start = cycle_now;
+      forever begin
+        host_status(host, fatal, cause, active, outstanding);
+        if (outstanding == 0) break;
+        if (cycle_now - start > 20000) begin
+          tb_error($sformatf(
+                   "host %0d still has %0d outstanding after going fatal", host, outstanding));
+          break;
+        end
+      end
+    endtask
+
+    // a restart write, and the port active again within 200 cycles
+    task restart_port(int host);
+      int     ups;
+      longint start;
+      ups = env.agent[host].came_up;
+      env.write(env.hreg(host, "EDG_HREG_CTRL"), hdr("EDG_HOST_CTRL_RESTART_MASK"));
+      start = cycle_now;
+      while (env.agent[host].came_up == ups) begin
+        @(posedge env.ctrl.clk);
+        if (cycle_now - start > 200) begin
+          tb_error($sformatf("host %0d did not come back after restart", host));
+          break;
+        end
+      end
+    endtask
+
+    // fatal state seen in the registers, then a restart once the host is drained
+    task check_fatal_and_restart(int host, int cause_expected);
+      int fatal;
+      int cause;
+      int active;
+      int outstanding;
+      int value;
+      expect_fatal(host, cause_expected);
       env.read(hdr("EDG_REG_STATUS"), value);
       if (((env.field(value, "EDG_STATUS_FATAL_HOSTS") >> host) & 1) == 0)
         tb_error($sformatf("STATUS does not list host %0d as fatal", host));
@@ -597,27 +639,9 @@ package edg_tests_pkg;
       end
 
       env.agent[host].rearm();
-      start = cycle_now;
-      forever begin
-        host_status(host, fatal, cause, active, outstanding);
-        if (outstanding == 0) break;
-        if (cycle_now - start > 20000) begin
-          tb_error($sformatf(
-                   "host %0d still has %0d outstanding after going fatal", host, outstanding));
-          break;
-        end
-      end
+      wait_drained(host);
       env.cycles(4);
-      ups = env.agent[host].came_up;
-      env.write(env.hreg(host, "EDG_HREG_CTRL"), hdr("EDG_HOST_CTRL_RESTART_MASK"));
-      start = cycle_now;
-      while (env.agent[host].came_up == ups) begin
-        @(posedge env.ctrl.clk);
-        if (cycle_now - start > 200) begin
-          tb_error($sformatf("host %0d did not come back after restart", host));
-          break;
-        end
-      end
+      restart_port(host);
       host_status(host, fatal, cause, active, outstanding);
       if (fatal != 0 || active != 1 || cause != 0)
         tb_error($sformatf(
