@@ -572,7 +572,7 @@ The sequence number of a start or stop record is the channel's sequence counter 
 Arming and triggers
 -------------------
 
-Software arms capture by writing 1 to TRACE_CTRL.arm. The arm is refused, and sets TRACE_STATUS.refused without any other effect, while TRACE_BASE or LOG_RESERVE is 0, while a capture is armed, running or flushing, or while replay is active. An arm that is taken clears TRACE_STATUS and the TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED counters of every channel and sets TRACE_STATUS.armed. The mode, trigger, window, record limit and TRACE_URGENT fields are taken at the arm and held until the capture has stopped, so writes to them during a capture take effect at the next arm. The arm cycle is the cycle after the access phase of the arm write, and a stop, a replay start or an abort likewise takes effect in the cycle after the access phase of its write. The fields taken at an arm are those written before it or by the same write. TRACE_BASE and LOG_RESERVE must not be changed by a COMMIT while a capture is armed, running or flushing, or while replay is active.
+Software arms capture by writing 1 to TRACE_CTRL.arm. The arm is refused, and sets TRACE_STATUS.refused without any other effect, while TRACE_BASE or LOG_RESERVE is 0, while a capture is armed, running or flushing, or while replay is active. An arm that is taken clears TRACE_STATUS except damaged, and the TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED counters of every channel and sets TRACE_STATUS.armed. The mode, trigger, window, record limit and TRACE_URGENT fields are taken at the arm and held until the capture has stopped, so writes to them during a capture take effect at the next arm. The arm cycle is the cycle after the access phase of the arm write, and a stop, a replay start or an abort likewise takes effect in the cycle after the access phase of its write. The fields taken at an arm are those written before it or by the same write. TRACE_BASE and LOG_RESERVE must not be changed by a COMMIT while a capture is armed, running or flushing, or while replay is active.
 
 Capture then starts at the first enabled trigger:
 
@@ -613,7 +613,7 @@ The in-flight test may report a line as in flight when it is not, which only del
 Ring and spill
 --------------
 
-Each channel packs its records into a ring of LOG_RECORDS / 4 lines. A line is written into the ring when its four records are complete, or padded with type 0 records at the stop. The ring spills whole lines, oldest first, to the channel's part of the trace region through the log requester, a ninth requester of the channel arbiter with its own weight (LOG_WEIGHT) and tracker reserve (LOG_RESERVE). The n-th line of a capture (n = 0, 1, ...) is written to channel line (TRACE_BASE << (24 - k)) + n of its channel, so every channel has the same region size, (4096 - TRACE_BASE) x 2^(24 - k) lines, and every capture starts again at the first line of the region. Spill writes are WR commands with every strobe set and WUSER 0. A log read answered with SLVERR or DECERR is written to the ring as returned, and raises IRQ MEM_ERROR like any other. Spill writes and log reads are not part of the compared command sequence and are not counted in GRANTS, and a command to the trace region never waits on a host command.
+Each channel packs its records into a ring of LOG_RECORDS / 4 lines. A line is written into the ring when its four records are complete, or padded with type 0 records at the stop. The ring spills whole lines, oldest first, to the channel's part of the trace region through the log requester, a ninth requester of the channel arbiter with its own weight (LOG_WEIGHT) and tracker reserve (LOG_RESERVE). The n-th line of a capture (n = 0, 1, ...) is written to channel line (TRACE_BASE << (24 - k)) + n of its channel, so every channel has the same region size, (4096 - TRACE_BASE) x 2^(24 - k) lines, and every capture starts again at the first line of the region. Spill writes are WR commands with every strobe set and WUSER 0. A spill write or log read answered with an error is handled as described under Failed log beats. Spill writes and log reads are not part of the compared command sequence and are not counted in GRANTS, and a command to the trace region never waits on a host command.
 
 The log requester takes a tracker entry only within its reserve: it has fewer than LOG_RESERVE entries in use on the channel. LOG_RESERVE counts in the sum of reserves that defines the shared pool (see Trackers). The log requester is first class while its ring holds at least TRACE_URGENT lines, whenever the lossless hold below is on, and during replay. While second class it counts toward INFLIGHT_LIMIT like a host.
 
@@ -651,9 +651,10 @@ Cause  Condition
 1      the record has not been granted for REPLAY_TIMEOUT cycles (0 disables the timeout)
 2      the next record is a gap record, or of type 5 to 7
 3      the named host is fatal or its port is not active
+4      the next line of the log is marked as failed (see Failed log beats)
 =====  ====================================================================================================================
 
-REPLAY_LENGTH is taken at the start, and REPLAY_TIMEOUT applies at once. The timeout counts the cycles in which a record is presented to the arbiter without a grant. When several conditions hold on a channel in one cycle, the lowest cause is reported, and a channel does not become done in the cycle in which it diverges. A record that names a host at or above NUM_HOSTS diverges with cause 3 and observed valid clear. A divergence is reported two cycles after its condition, and a record granted in between is consumed.
+REPLAY_LENGTH is taken at the start, and REPLAY_TIMEOUT applies at once. The timeout counts the cycles in which a record is presented to the arbiter without a grant. When several of causes 0 to 3 hold on a channel in one cycle, the lowest is reported. Cause 4 is tested alone, because a marked line presents no record, and a channel does not become done in the cycle in which it diverges. A record that names a host at or above NUM_HOSTS diverges with cause 3 and observed valid clear. A divergence is reported two cycles after its condition, and a record granted in between is consumed.
 
 The first divergence is kept in REPLAY_DIV0 to REPLAY_DIV3 (the lowest channel when several diverge in one cycle), REPLAY_STATUS.diverged is set, active clears and IRQ REPLAY_DIVERGED is raised. Every channel falls back to live mode in the same cycle. Requests still queued are then served in live mode, every request is answered exactly once, and commands committed under the capture rule still issue before any later command. A write of 1 to REPLAY_CTRL.abort ends replay the same way without a divergence record, and without setting done or diverged. A divergence or the completion of the last channel in the cycle of an abort is reported as such, and the abort then has no effect.
 
@@ -663,18 +664,27 @@ Note that REPLAY_TIMEOUT 0 can hang a replay: a named host that stops sending wi
 Bits       Field            Meaning
 =========  ===============  ==================================================================
 [2:0]      type             5
-[4:3]      cause            as in the table above
-[6:5]      channel          channel of the divergence
-[9:7]      host             host named by the record, 0 for cause 2
-[12:10]    expected opcode  opcode of the record, 0 for cause 2
-[15:13]    observed opcode  opcode of the named host's head, 0 when observed valid is clear
-[16]       observed valid   the named host had a queue head on the channel
-[23:17]    reserved         0
-[47:24]    sequence         sequence number of the record (the first lost number for a gap record)
-[83:48]    expected line    pool line of the record, 0 for cause 2
+[5:3]      cause            as in the table above
+[7:6]      channel          channel of the divergence
+[10:8]     host             host named by the record, 0 for causes 2 and 4
+[13:11]    expected opcode  opcode of the record, 0 for causes 2 and 4
+[16:14]    observed opcode  opcode of the named host's head, 0 when observed valid is clear
+[17]       observed valid   the named host had a queue head on the channel, 0 for cause 4
+[23:18]    reserved         0
+[47:24]    sequence         sequence number of the record (the first lost number for a gap record), 0 for cause 4
+[83:48]    expected line    pool line of the record, 0 for cause 2, the region line n of the marked line for cause 4
 [119:84]   observed line    pool line of the named host's head, 0 when observed valid is clear
 [127:120]  reserved         0
 =========  ===============  ==================================================================
+
+Failed log beats
+----------------
+
+A spill write whose B carries SLVERR or DECERR is a failed spill write. A log read whose R carries SLVERR or DECERR, or OKAY with RUSER 1, is a failed log read. Both raise IRQ MEM_ERROR and count in MEM_ERRORS or POISON like any other handshake.
+
+Each channel keeps the lowest region line n whose spill write failed in the latest capture, in TRACE_DAMAGED_LO and TRACE_DAMAGED_HI with a valid bit, and TRACE_STATUS.damaged is set while any channel holds one. The later lines are still spilled. Both are cleared when a capture starts, not at the arm, because an arm that ends before its start writes nothing to the region and leaves the stored log as it was. Reset clears them as well, so the damage of a log is known only until the next reset.
+
+A failed log read marks the ring line that it fills. A log read of the region line held in TRACE_DAMAGED on its channel marks its line whatever its response, so a line left in memory by an earlier capture is never replayed as part of this one. A marked line is never decoded: it never counts as padding, none of its records is skipped or presented to the arbiter, and it is reached only after every record of the lines before it. When a channel's replay reaches a marked line, the channel diverges with cause 4. Records before the marked line replay normally, and every channel returns to live mode as for any divergence. A channel that is done before it reaches a marked line raises no divergence for it, because log reads run ahead of the replayed records.
 
 Trace and replay registers
 --------------------------
@@ -694,6 +704,7 @@ Offset    Register               Bits    Field           Access       Reset     
 \                                [3]     refused         RO           0                the last arm was refused
 \                                [6:4]   stop_cause      RO           0                as in the stop record
 \                                [8]     lost            RO           0                records were dropped
+\                                [9]     damaged         RO           0                a spill write of the latest capture failed
 0x088     TRACE_HOST_MASK        [7:0]   hosts           RW           0                hosts that trigger, bits at or above NUM_HOSTS read 0
 0x090     TRACE_RANGE_BASE_LO    [31:0]  line            RW           0                pool line bits [31:0]
 0x094     TRACE_RANGE_BASE_HI    [3:0]   line            RW           0                pool line bits [35:32]
@@ -722,6 +733,9 @@ ch +0x14  TRACE_RECORDS          [31:0]  records         RO           0         
 ch +0x18  TRACE_DROPPED          [31:0]  records         RO           0                records dropped in best-effort mode
 ch +0x1C  REPLAY_LENGTH          [31:0]  records         RW           0                commit records to replay on the channel
 ch +0x20  TRACE_SPILLED          [31:0]  lines           RO           0                ring lines spilled by the channel
+ch +0x24  TRACE_DAMAGED_LO       [31:0]  line            RO           0                lowest region line with a failed spill write, bits [31:0]
+ch +0x28  TRACE_DAMAGED_HI       [3:0]   line            RO           0                bits [35:32]
+\                                [31]    valid           RO           0                a spill write of the latest capture failed on the channel
 ========  =====================  ======  ==============  ===========  ===============  ===================================================
 
 The LOG_RESERVE reset value is the larger of 1 and TRACKERS x 11 / 64, rounded down: 33 in the large build, 11 in the small build and 1 in the formal build. It is enough for a fifth of a channel's bandwidth-delay product, so the spill keeps up with a saturated channel. The three channel counters are cleared by an arm that is taken, and count up to 2^32 - 1, where they stay. TRACE_STATUS.lost is set when some channel drops a record while capture runs or flushes.

@@ -185,6 +185,8 @@
 #define EDG_CREG_TRACE_DROPPED  0x18u
 #define EDG_CREG_REPLAY_LENGTH  0x1Cu
 #define EDG_CREG_TRACE_SPILLED  0x20u
+#define EDG_CREG_TRACE_DAMAGED_LO  0x24u
+#define EDG_CREG_TRACE_DAMAGED_HI  0x28u
 
 /* field access, masks are in place */
 #define EDG_FIELD_GET(value, field)  (((unsigned)(value) & field##_MASK) >> field##_SHIFT)
@@ -317,6 +319,8 @@
 #define EDG_TRACE_STATUS_STOP_CAUSE_MASK   0x00000070u
 #define EDG_TRACE_STATUS_LOST_SHIFT        8u
 #define EDG_TRACE_STATUS_LOST_MASK         0x00000100u
+#define EDG_TRACE_STATUS_DAMAGED_SHIFT     9u
+#define EDG_TRACE_STATUS_DAMAGED_MASK      0x00000200u
 #define EDG_TRACE_STATUS_RESET             0x00000000u
 
 /* TRACE_HOST_MASK */
@@ -389,6 +393,15 @@
 #define EDG_TRACE_COUNTER_MAX              0xFFFFFFFFu
 #define EDG_TRACE_COUNTER_RESET            0x00000000u
 
+/* channel TRACE_DAMAGED_LO and TRACE_DAMAGED_HI, the lowest region line with a failed spill write */
+#define EDG_TRACE_DAMAGED_LO_SHIFT         0u
+#define EDG_TRACE_DAMAGED_LO_MASK          0xFFFFFFFFu
+#define EDG_TRACE_DAMAGED_HI_SHIFT         0u
+#define EDG_TRACE_DAMAGED_HI_MASK          0x0000000Fu
+#define EDG_TRACE_DAMAGED_VALID_SHIFT      31u
+#define EDG_TRACE_DAMAGED_VALID_MASK       0x80000000u
+#define EDG_TRACE_DAMAGED_RESET            0x00000000u
+
 /* channel REPLAY_LENGTH */
 #define EDG_REPLAY_LENGTH_SHIFT            0u
 #define EDG_REPLAY_LENGTH_MASK             0xFFFFFFFFu
@@ -445,16 +458,16 @@
 #define EDG_DIVERGE_TYPE_SHIFT             0u
 #define EDG_DIVERGE_TYPE_BITS              3u
 #define EDG_DIVERGE_CAUSE_SHIFT            3u
-#define EDG_DIVERGE_CAUSE_BITS             2u
-#define EDG_DIVERGE_CHANNEL_SHIFT          5u
+#define EDG_DIVERGE_CAUSE_BITS             3u
+#define EDG_DIVERGE_CHANNEL_SHIFT          6u
 #define EDG_DIVERGE_CHANNEL_BITS           2u
-#define EDG_DIVERGE_HOST_SHIFT             7u
+#define EDG_DIVERGE_HOST_SHIFT             8u
 #define EDG_DIVERGE_HOST_BITS              3u
-#define EDG_DIVERGE_EXPECTED_OPCODE_SHIFT  10u
+#define EDG_DIVERGE_EXPECTED_OPCODE_SHIFT  11u
 #define EDG_DIVERGE_EXPECTED_OPCODE_BITS   3u
-#define EDG_DIVERGE_OBSERVED_OPCODE_SHIFT  13u
+#define EDG_DIVERGE_OBSERVED_OPCODE_SHIFT  14u
 #define EDG_DIVERGE_OBSERVED_OPCODE_BITS   3u
-#define EDG_DIVERGE_OBSERVED_VALID_SHIFT   16u
+#define EDG_DIVERGE_OBSERVED_VALID_SHIFT   17u
 #define EDG_DIVERGE_OBSERVED_VALID_BITS    1u
 #define EDG_DIVERGE_SEQ_SHIFT              24u
 #define EDG_DIVERGE_SEQ_BITS               24u
@@ -468,6 +481,7 @@
 #define EDG_DIVERGE_TIMEOUT                1u
 #define EDG_DIVERGE_GAP                    2u
 #define EDG_DIVERGE_HOST                   3u
+#define EDG_DIVERGE_LOG_ERROR              4u
 
 /* host CTRL */
 #define EDG_HOST_CTRL_RESTART_SHIFT  0u

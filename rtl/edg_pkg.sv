@@ -336,11 +336,12 @@ package edg_pkg;
     STOP_REGION  = 3'd4
   } stop_cause_e;
 
-  typedef enum logic [1:0] {
-    DIVERGE_MISMATCH = 2'd0,
-    DIVERGE_TIMEOUT  = 2'd1,
-    DIVERGE_GAP      = 2'd2,
-    DIVERGE_HOST     = 2'd3
+  typedef enum logic [CAUSE_W-1:0] {
+    DIVERGE_MISMATCH  = 3'd0,
+    DIVERGE_TIMEOUT   = 3'd1,
+    DIVERGE_GAP       = 3'd2,
+    DIVERGE_HOST      = 3'd3,
+    DIVERGE_LOG_ERROR = 3'd4
   } divergence_cause_e;
 
   // one record, bits [127:0] in this order from the top
@@ -360,7 +361,7 @@ package edg_pkg;
     logic [POOL_LINE_W-1:0]  observed_line;
     logic [POOL_LINE_W-1:0]  expected_line;
     logic [SEQ_W-1:0]        seq;
-    logic [6:0]              reserved_low;
+    logic [5:0]              reserved_low;
     logic                    observed_valid;
     logic [OPCODE_W-1:0]     observed_opcode;
     logic [OPCODE_W-1:0]     expected_opcode;
