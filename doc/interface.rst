@@ -337,9 +337,9 @@ Rate buckets
 
 Rates are unsigned 4.16 fixed point in lines per cycle (0x10000 is one line per cycle), so a bucket adds its rate every cycle and needs no divide. Depths are in lines. Levels are signed, because grants are debited after they are made.
 
-Each host has a max bucket. Each cycle its level becomes min(level + MAX_RATE, MAX_DEPTH lines) minus one line per grant being debited that cycle. Grants of the host on every channel are debited. The host is max-ok while its level is at least one line.
+Each host has a max bucket. Each cycle its level becomes min(level + MAX_RATE, MAX_DEPTH lines) minus one line per grant being debited that cycle, but not less than -65536 lines. Grants of the host on every channel are debited. The host is max-ok while its level is at least one line.
 
-Each host has one min bucket per channel c. Its level becomes min(level + MIN_RATE[c], MIN_DEPTH lines) minus one line per grant of the host on channel c being debited. The host is min-ok on channel c while MIN_RATE[c] is not zero and the level is at least one line. Buckets per channel keep a reservation concentrated on one channel protected. Software keeps the sum of the min rates on each channel below one line per cycle.
+Each host has one min bucket per channel c. Its level becomes min(level + MIN_RATE[c], MIN_DEPTH lines) minus one line per grant of the host on channel c being debited, second-class grants included, but not less than -4 lines. The host is min-ok on channel c while MIN_RATE[c] is not zero and the level is at least one line. Buckets per channel keep a reservation concentrated on one channel protected. Software keeps the sum of the min rates on each channel below one line per cycle. The floor of a min bucket covers the picks made before a debit is seen (see below), also where a COMMIT lowers MIN_DEPTH meanwhile, so first-class overdraw is repaid, while second-class service beyond the minimum is not carried as a debt that would keep the host second class later. With MIN_DEPTH at least 1, a host whose last pick on channel c was in cycle t is min-ok there for every pick from cycle t + 4 + ceil(5 x 0x10000 / MIN_RATE[c]) on. The floor of a max bucket is never reached, because max-ok stops the host's grants within the pick pipeline, and it only keeps the level in range.
 
 Every bucket is loaded with its depth in the first cycle out of reset, so buckets start full. A depth of 0 keeps the flag low. A grant picked in cycle t is subtracted from the levels at the end of cycle t+2, and picks before cycle t+4 do not see it. A max-ok flag backed by one line can therefore let through four picks on every channel, and a host can be first class on a channel for up to three grants beyond its min bucket. Over any window of W cycles a host is granted at most MAX_DEPTH + MAX_RATE x W / 0x10000 + 4 x NUM_CHANNELS - 1 lines.
 
@@ -465,7 +465,7 @@ Offset  Register        Bits     Field        Access       Reset       Descripti
 0x010   IRQ_STATUS      [0]      extent_done  W1C          0           an extent command ended
 \                       [1]      host_fatal   W1C          0           a host became fatal
 \                       [2]      init_done    W1C          0           the map clear finished
-\                       [3]      mem_error    W1C          0           SLVERR or DECERR on some channel
+\                       [3]      mem_error    W1C          0           SLVERR or DECERR on some channel, or a poisoned log read
 \                       [4]      trace_stop   W1C          0           a capture stopped and was flushed
 \                       [5]      diverged     W1C          0           replay diverged
 \                       [6]      replay_done  W1C          0           every channel finished its replay
@@ -596,7 +596,7 @@ Start
 
 The start reaches every channel in the same cycle, five cycles after the cycle whose time base is the cut, and each channel writes its start record at once. TRACE_STATUS moves from armed to capturing. On each channel the start is followed by a drain:
 
-#. No host request is granted until every command committed before the start has completed at memory (its R or B handshake).
+#. No host request is granted until every command committed before the start has completed at memory (its R or B handshake). The first host grant is picked at the earliest in the cycle after the last of those handshakes.
 #. A request that arrived before the cut (pre-cut) can then be granted. A request that arrived at or after the cut (post-cut) is not eligible until no pre-cut request for the channel remains in any host's queue or ingress pipeline.
 #. While a pre-cut request remains for the channel, a host is not granted in two consecutive cycles.
 
@@ -608,7 +608,7 @@ The capture rule holds from the start to the stop, and during replay:
 * A host is not granted on a channel in two consecutive cycles, because the line of the entry behind its head is not known in time. This rule also holds while capture is armed, so a host alone on a channel is served at half rate at most while capture is armed, runs or replays.
 * Every command committed under the rule issues on AXI strictly in commit order, and a command committed after the rule ends never issues ahead of one committed under it.
 
-The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. It compares the head with the host grants of the two previous cycles and looks up a counting filter of 2048 buckets on a hash of the pool line, which holds every command committed under the rule until its R or B. At about 120 commands in flight, about 6% of heads find their bucket taken by another line and wait for up to one memory round trip. A head that waits on a line is granted once no command to the line is in flight, in its turn among the other candidates, so it is never starved. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal its logged commit records, in order, for as long as capture runs.
+The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. For a pick in cycle t it compares the head with the grant committed in cycle t-1 and with the grant picked in cycle t-1, which commits in cycle t, and looks up a counting filter of 2048 buckets as it stood in cycle t-1. The bucket of a pool line is the XOR of its bits [10:0], [21:11] and [32:22] and of bits [35:33] zero-extended, so lines p and p XOR 0x4008 always share a bucket. The filter holds every command committed under the rule from the end of its commit cycle until the end of the cycle of its R or B, and an R and a B of one bucket in one cycle lower its count by two. A grant picked while the rule holds is committed under the rule, also when its registered grant falls after the stop. At about 120 commands in flight, about 6% of heads find their bucket taken by another line and wait for up to one memory round trip. A head that waits is granted once no command of its bucket is in flight, in its turn among the other candidates, so it is never starved. Every command committed after the rule ends, woken or new, issues after every command committed under it. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal its logged commit records, in order, for as long as capture runs.
 
 Ring and spill
 --------------
@@ -680,7 +680,7 @@ Bits       Field            Meaning
 Failed log beats
 ----------------
 
-A spill write whose B carries SLVERR or DECERR is a failed spill write. A log read whose R carries SLVERR or DECERR, or OKAY with RUSER 1, is a failed log read. Both raise IRQ MEM_ERROR and count in MEM_ERRORS or POISON like any other handshake.
+A spill write whose B carries SLVERR or DECERR is a failed spill write. A log read whose R carries SLVERR or DECERR, or OKAY with RUSER 1, is a failed log read. Both raise IRQ MEM_ERROR, including a poisoned log read, and count in MEM_ERRORS or POISON like any other handshake. A failed spill write still counts in TRACE_SPILLED.
 
 Each channel keeps the lowest region line n whose spill write failed in the latest capture, in TRACE_DAMAGED_LO and TRACE_DAMAGED_HI with a valid bit, and TRACE_STATUS.damaged is set while any channel holds one. The later lines are still spilled. Both are cleared when a capture starts, not at the arm, because an arm that ends before its start writes nothing to the region and leaves the stored log as it was. Reset clears them as well, so the damage of a log is known only until the next reset.
 

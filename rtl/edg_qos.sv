@@ -16,6 +16,13 @@ module edg_qos
 
   localparam int unsigned GRANT_COUNT_W = $clog2(NUM_CHANNELS + 1);
 
+  // bucket floors, in lines below zero
+  // A min bucket is debited for second-class grants too. It stops four lines below zero, which
+  // covers the picks made before a debit is seen, even where a COMMIT lowers the depth meanwhile,
+  // so a host is not kept second class to repay service beyond its minimum.
+  localparam int unsigned MAX_DEBT_LINES = 65536;
+  localparam int unsigned MIN_DEBT_LINES = 4;
+
   // grant decode
   logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] channel_grant;
   logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] channel_grant_q;
@@ -61,6 +68,7 @@ module edg_qos
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     edg_qos_bucket #(
         .DEBIT_W   (GRANT_COUNT_W),
+        .DEBT_LINES(MAX_DEBT_LINES),
         .NEEDS_RATE(1'b0)
     ) u_max (
         .clk           (clk),
@@ -76,6 +84,7 @@ module edg_qos
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
       edg_qos_bucket #(
           .DEBIT_W   (1),
+          .DEBT_LINES(MIN_DEBT_LINES),
           .NEEDS_RATE(1'b1)
       ) u_min (
           .clk           (clk),

@@ -17,6 +17,9 @@ module edg_qos_sva
 );
 
   localparam logic signed [LEVEL_W-1:0] ONE_LINE = LEVEL_W'(1) <<< RATE_FRAC_W;
+  // floors, 2^16 lines below zero for max buckets and four lines for min buckets
+  localparam logic signed [LEVEL_W-1:0] MAX_FLOOR = -(LEVEL_W'(65536) <<< RATE_FRAC_W);
+  localparam logic signed [LEVEL_W-1:0] MIN_FLOOR = -(LEVEL_W'(4) <<< RATE_FRAC_W);
 
   default clocking @(posedge clk);
   endclocking
@@ -25,12 +28,15 @@ module edg_qos_sva
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  function automatic logic no_wrap(input logic signed [LEVEL_W-1:0] level);
-    return level[LEVEL_W-1] == level[LEVEL_W-2];
-  endfunction
-
   function automatic logic signed [LEVEL_W-1:0] lines(input logic [DEPTH_W-1:0] depth);
     return $signed(LEVEL_W'(depth)) <<< RATE_FRAC_W;
+  endfunction
+
+  // level between the floor and the cap
+  function automatic logic in_range(input logic signed [LEVEL_W-1:0] level,
+                                    input logic signed [LEVEL_W-1:0] floor,
+                                    input logic [DEPTH_W-1:0] depth);
+    return (level >= floor) && (level <= lines(depth));
   endfunction
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
@@ -44,13 +50,11 @@ module edg_qos_sva
     // max bucket
     a_max_ok_level :
     assert property (qos_arbiter_max_ok_o[h] == (max_level[h] >= ONE_LINE));
-    a_max_no_wrap :
-    assert property (no_wrap(max_level[h]));
-    a_max_capped :
+    a_max_range :
     assert property ($past(
         rst_n, 2
-    ) |-> max_level[h] <= lines(
-        $past(regs_qos_config_i[h].max_depth, 2)
+    ) |-> in_range(
+        max_level[h], MAX_FLOOR, $past(regs_qos_config_i[h].max_depth, 2)
     ));
 
     // load class
@@ -78,13 +82,11 @@ module edg_qos_sva
       a_min_ok_level :
       assert property (
           qos_arbiter_min_ok_o[c][h] == ((min_level[c][h] >= ONE_LINE) && min_active[c][h]));
-      a_min_no_wrap :
-      assert property (no_wrap(min_level[c][h]));
-      a_min_capped :
+      a_min_range :
       assert property ($past(
           rst_n, 2
-      ) |-> min_level[c][h] <= lines(
-          $past(regs_qos_config_i[h].min_depth, 2)
+      ) |-> in_range(
+          min_level[c][h], MIN_FLOOR, $past(regs_qos_config_i[h].min_depth, 2)
       ));
     end
   end
