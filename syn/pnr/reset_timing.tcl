@@ -1,0 +1,3 @@
+# Placement has buffered the reset net, so its recovery and removal checks
+# count from here on.
+unset_path_exceptions -from [get_ports rst_n]
