@@ -1,7 +1,18 @@
 lassign $argv build out_dir threads
-set parameters [lrange $argv 3 end]
-if {$build eq "" || $out_dir eq "" || $threads eq "" || [llength $parameters] == 0} {
-  error "usage: gatesyn tools/synth.tcl BUILD OUT_DIR THREADS NAME=VALUE.."
+set top edg_top
+set stages_dir ""
+set parameters {}
+set words [lrange $argv 3 end]
+while {[llength $words] > 0} {
+  set words [lassign $words word]
+  switch -- $word {
+    -top {set words [lassign $words top]}
+    -stages {set words [lassign $words stages_dir]}
+    default {lappend parameters $word}
+  }
+}
+if {$build eq "" || $out_dir eq "" || $threads eq "" || $top eq "" || [llength $parameters] == 0} {
+  error "usage: gatesyn tools/synth.tcl BUILD OUT_DIR THREADS \[-top MODULE\] \[-stages DIR\] NAME=VALUE.."
 }
 if {![info exists env(FLOW_HOME)]} {
   error "FLOW_HOME is not set, so the ASAP7 libraries cannot be found"
@@ -18,7 +29,8 @@ set cell_libs [list \
     $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
     $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
     $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macros {fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64}
+set macros {fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeregfile_128x64
+    fakeregfile_32x46 fakeregfile_64x64}
 
 # The macro libraries are in ns and pF. They are read after the cells so that
 # every time in this script and in the constraints stays in ps.
@@ -48,7 +60,7 @@ foreach line [split [read $list_file] "\n"] {
 close $list_file
 lappend sources rtl/common/edg_ram_1rw_asap7.sv rtl/common/edg_ram_1r1w_asap7.sv
 
-set rtl_options [list -top edg_top -define EDG_ASAP7_MACROS]
+set rtl_options [list -top $top -define EDG_ASAP7_MACROS]
 foreach parameter $parameters {
   lappend rtl_options -parameter $parameter
 }
@@ -61,7 +73,14 @@ set_memory_limit 4096
 set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
-synthesize
+
+# a unit for layout also gets the stages and the reference of its equivalence check
+if {$stages_dir ne ""} {
+  write_reference -findings $out_dir/reference_findings.txt $out_dir/reference.v
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # figures
 set cell_count [llength [get_cells *]]
@@ -84,7 +103,7 @@ foreach macro $macros {
   lappend macro_lines [format "  %-20s %6d" $macro [llength $instances]]
 }
 set register_count [expr {[llength [all_registers -cells]] - $macro_total}]
-if {$macro_total == 0} {
+if {$macro_total == 0 && $top eq "edg_top"} {
   lappend failures "no RAM macro was instantiated"
 }
 
