@@ -431,6 +431,7 @@ package edg_pkg;
     logic flushed;
     logic idle;
     logic dropped;
+    logic damaged;
   } trace_channel_state_t;
 
   typedef struct packed {
@@ -440,12 +441,20 @@ package edg_pkg;
     logic                  refused;
     logic [CAUSE_W-1:0]    stop_cause;
     logic                  lost;
+    logic                  damaged;
   } trace_status_t;
+
+  // lowest region line whose spill write failed in the latest capture
+  typedef struct packed {
+    logic                   valid;
+    logic [POOL_LINE_W-1:0] line;
+  } trace_damage_t;
 
   typedef struct packed {
     logic [COUNT_W-1:0] records;
     logic [COUNT_W-1:0] dropped;
     logic [COUNT_W-1:0] spilled;
+    trace_damage_t      damage;
   } trace_counters_t;
 
   // replay control toward every channel
@@ -473,15 +482,19 @@ package edg_pkg;
     logic [LOG_INDEX_W-1:0] index;
   } log_wdata_read_t;
 
+  // the response and poison travel as received, the trace logger judges them
   typedef struct packed {
     logic                   valid;
     logic [LOG_INDEX_W-1:0] index;
+    logic [1:0]             resp;
+    logic                   poison;
     logic [DATA_W-1:0]      data;
   } log_rdata_t;
 
-  // next ring line toward the replay sequencer
+  // next ring line toward the replay sequencer, failed when its log read failed
   typedef struct packed {
     logic              valid;
+    logic              failed;
     logic [DATA_W-1:0] data;
   } log_line_t;
 
@@ -578,6 +591,8 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] CREG_TRACE_DROPPED = 16'h18;
   localparam logic [APB_ADDR_W-1:0] CREG_REPLAY_LENGTH = 16'h1C;
   localparam logic [APB_ADDR_W-1:0] CREG_TRACE_SPILLED = 16'h20;
+  localparam logic [APB_ADDR_W-1:0] CREG_TRACE_DAMAGED_LO = 16'h24;
+  localparam logic [APB_ADDR_W-1:0] CREG_TRACE_DAMAGED_HI = 16'h28;
 
   localparam logic [31:0] ID_VALUE = 32'h4544_4731;
 

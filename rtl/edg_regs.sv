@@ -39,6 +39,7 @@ module edg_regs
     input  trace_status_t                                   trace_regs_status_i,
     input  logic                                            trace_regs_stopped_i,
     input  trace_counters_t [NUM_CHANNELS-1:0]              log_regs_counters_i,
+    input  logic            [NUM_CHANNELS-1:0]              log_regs_failed_read_i,
     input  replay_status_t                                  replay_regs_status_i,
     input  divergence_t                                     replay_regs_divergence_i,
     input  logic                                            replay_regs_diverged_i,
@@ -455,7 +456,7 @@ module edg_regs
   always_comb begin
     mem_error = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      mem_error = mem_error || tracker_regs_event_i[c].mem_error;
+      mem_error = mem_error || tracker_regs_event_i[c].mem_error || log_regs_failed_read_i[c];
     end
   end
 

@@ -63,21 +63,34 @@ module edg_regs_channel
 
   assign replay_length_o = replay_length_q;
 
+  // damaged region line
+  logic [APB_DATA_W-1:0] damaged_low_word;
+  logic [APB_DATA_W-1:0] damaged_high_word;
+
+  assign damaged_low_word = counters_i.damage.line[APB_DATA_W-1:0];
+  assign damaged_high_word = {
+    counters_i.damage.valid,
+    (APB_DATA_W - 1 - (POOL_LINE_W - APB_DATA_W))'(0),
+    counters_i.damage.line[POOL_LINE_W-1:APB_DATA_W]
+  };
+
   // read
   always_comb begin
     read_data_o   = '0;
     read_mapped_o = 1'b1;
     unique case (offset_i)
-      CREG_GRANTS[5:0]:        read_data_o = count[COUNT_GRANTS];
-      CREG_READS[5:0]:         read_data_o = count[COUNT_READS];
-      CREG_WRITES[5:0]:        read_data_o = count[COUNT_WRITES];
-      CREG_MEM_ERRORS[5:0]:    read_data_o = count[COUNT_MEM_ERRORS];
-      CREG_POISON[5:0]:        read_data_o = count[COUNT_POISON];
-      CREG_TRACE_RECORDS[5:0]: read_data_o = counters_i.records;
-      CREG_TRACE_DROPPED[5:0]: read_data_o = counters_i.dropped;
-      CREG_REPLAY_LENGTH[5:0]: read_data_o = replay_length_q;
-      CREG_TRACE_SPILLED[5:0]: read_data_o = counters_i.spilled;
-      default:                 read_mapped_o = 1'b0;
+      CREG_GRANTS[5:0]:           read_data_o = count[COUNT_GRANTS];
+      CREG_READS[5:0]:            read_data_o = count[COUNT_READS];
+      CREG_WRITES[5:0]:           read_data_o = count[COUNT_WRITES];
+      CREG_MEM_ERRORS[5:0]:       read_data_o = count[COUNT_MEM_ERRORS];
+      CREG_POISON[5:0]:           read_data_o = count[COUNT_POISON];
+      CREG_TRACE_RECORDS[5:0]:    read_data_o = counters_i.records;
+      CREG_TRACE_DROPPED[5:0]:    read_data_o = counters_i.dropped;
+      CREG_REPLAY_LENGTH[5:0]:    read_data_o = replay_length_q;
+      CREG_TRACE_SPILLED[5:0]:    read_data_o = counters_i.spilled;
+      CREG_TRACE_DAMAGED_LO[5:0]: read_data_o = damaged_low_word;
+      CREG_TRACE_DAMAGED_HI[5:0]: read_data_o = damaged_high_word;
+      default:                    read_mapped_o = 1'b0;
     endcase
   end
 

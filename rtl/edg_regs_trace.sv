@@ -160,7 +160,8 @@ module edg_regs_trace
     2'd0
   };
   assign trace_status_word = {
-    23'd0,
+    22'd0,
+    trace_status_i.damaged,
     trace_status_i.lost,
     1'b0,
     trace_status_i.stop_cause,

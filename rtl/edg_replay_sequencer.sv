@@ -36,7 +36,9 @@ module edg_replay_sequencer
   localparam int unsigned CHANNEL_BITS = $clog2(NUM_CHANNELS);
   localparam logic [CHANNEL_ID_W-1:0] CHANNEL_ID = CHANNEL_ID_W'(CHANNEL);
 
+  // a failed step stands for a marked log line, and its line is the region line of that line
   typedef struct packed {
+    logic                   failed;
     record_kind_e           kind;
     logic [HOST_ID_W-1:0]   host;
     logic [OPCODE_W-1:0]    opcode;
@@ -72,6 +74,7 @@ module edg_replay_sequencer
       .line_i  (log_replay_line_i),
       .pop_o   (replay_log_pop_o),
       .valid_o (unpack_valid),
+      .failed_o(unpack_step.failed),
       .kind_o  (unpack_step.kind),
       .host_o  (unpack_step.host),
       .opcode_o(unpack_step.opcode),
@@ -88,6 +91,8 @@ module edg_replay_sequencer
   logic present_commit;
   logic present_stop;
   logic present_gap;
+  logic present_failed;
+  logic present_record;
   logic [POOL_LINE_W-1:0] present_channel_line;
   logic presented;
   logic advance;
@@ -95,9 +100,11 @@ module edg_replay_sequencer
   logic next_load;
 
   // the grant only selects between values ready before it, so it stays off the pop path
-  assign present_commit       = present_valid_q && (present_q.kind == RECORD_COMMIT);
-  assign present_stop         = present_valid_q && (present_q.kind == RECORD_STOP);
-  assign present_gap          = present_valid_q && !present_commit && !present_stop;
+  assign present_failed       = present_valid_q && present_q.failed;
+  assign present_record       = present_valid_q && !present_q.failed;
+  assign present_commit       = present_record && (present_q.kind == RECORD_COMMIT);
+  assign present_stop         = present_record && (present_q.kind == RECORD_STOP);
+  assign present_gap          = present_record && !present_commit && !present_stop;
   assign present_channel_line = channel_line_of(present_q.line, CHANNEL_BITS);
   assign presented            = run && present_commit;
   assign advance              = arbiter_replay_grant_i && present_commit;
@@ -198,6 +205,7 @@ module edg_replay_sequencer
   logic                   timeout_q;
   logic                   gap_q;
   logic                   host_q;
+  logic                   log_error_q;
   logic                   observed_valid_q;
   logic [   OPCODE_W-1:0] observed_opcode_q;
   logic [POOL_LINE_W-1:0] observed_line_q;
@@ -213,18 +221,21 @@ module edg_replay_sequencer
       timeout_q        <= 1'b0;
       gap_q            <= 1'b0;
       host_q           <= 1'b0;
+      log_error_q      <= 1'b0;
       observed_valid_q <= 1'b0;
     end else if (clear) begin
       mismatch_q       <= 1'b0;
       timeout_q        <= 1'b0;
       gap_q            <= 1'b0;
       host_q           <= 1'b0;
+      log_error_q      <= 1'b0;
       observed_valid_q <= 1'b0;
     end else begin
-      mismatch_q <= check && named_head.valid && head_differs;
-      timeout_q  <= check && timeout_hit;
-      gap_q      <= run && present_gap;
-      host_q     <= check && (named_fatal || !named_active);
+      mismatch_q  <= check && named_head.valid && head_differs;
+      timeout_q   <= check && timeout_hit;
+      gap_q       <= run && present_gap;
+      host_q      <= check && (named_fatal || !named_active);
+      log_error_q <= run && present_failed;
       if (check) observed_valid_q <= named_head.valid;
     end
   end
@@ -236,16 +247,19 @@ module edg_replay_sequencer
     end
   end
 
-  // divergence record, lowest cause first
+  // divergence record. A marked line presents no record, so it is tested alone and ahead of
+  // the other causes, which are taken lowest first.
   divergence_cause_e cause;
   divergence_t       divergence;
   logic              diverge_q;
   divergence_t       divergence_q;
 
-  assign raise = run && (mismatch_q || timeout_q || gap_q || host_q);
+  assign raise = run && (log_error_q || mismatch_q || timeout_q || gap_q || host_q);
 
   always_comb begin
-    if (mismatch_q) begin
+    if (log_error_q) begin
+      cause = DIVERGE_LOG_ERROR;
+    end else if (mismatch_q) begin
       cause = DIVERGE_MISMATCH;
     end else if (timeout_q) begin
       cause = DIVERGE_TIMEOUT;
@@ -261,15 +275,19 @@ module edg_replay_sequencer
     divergence.kind    = RECORD_DIVERGE;
     divergence.cause   = cause;
     divergence.channel = CHANNEL_ID;
-    divergence.seq     = present_q.seq;
-    if (cause != DIVERGE_GAP) begin
-      divergence.host            = present_q.host;
-      divergence.expected_opcode = present_q.opcode;
-      divergence.expected_line   = present_q.line;
-      divergence.observed_valid  = observed_valid_q;
-      divergence.observed_opcode = observed_opcode_q;
-      if (observed_valid_q) begin
-        divergence.observed_line = pool_line_of(CHANNEL_ID, observed_line_q, CHANNEL_BITS);
+    if (cause == DIVERGE_LOG_ERROR) begin
+      divergence.expected_line = present_q.line;
+    end else begin
+      divergence.seq = present_q.seq;
+      if (cause != DIVERGE_GAP) begin
+        divergence.host            = present_q.host;
+        divergence.expected_opcode = present_q.opcode;
+        divergence.expected_line   = present_q.line;
+        divergence.observed_valid  = observed_valid_q;
+        divergence.observed_opcode = observed_opcode_q;
+        if (observed_valid_q) begin
+          divergence.observed_line = pool_line_of(CHANNEL_ID, observed_line_q, CHANNEL_BITS);
+        end
       end
     end
   end

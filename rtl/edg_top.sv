@@ -99,6 +99,7 @@ module edg_top
   trace_channel_command_t trace_channel_command;
   trace_channel_state_t [NUM_CHANNELS-1:0] log_trace_state;
   trace_counters_t [NUM_CHANNELS-1:0] log_regs_counters;
+  logic [NUM_CHANNELS-1:0] log_regs_failed_read;
   logic trace_replay_busy;
   replay_status_t replay_regs_status;
   divergence_t replay_regs_divergence;
@@ -196,6 +197,7 @@ module edg_top
       .trace_regs_status_i        (trace_regs_status),
       .trace_regs_stopped_i       (trace_regs_stopped),
       .log_regs_counters_i        (log_regs_counters),
+      .log_regs_failed_read_i     (log_regs_failed_read),
       .replay_regs_status_i       (replay_regs_status),
       .replay_regs_divergence_i   (replay_regs_divergence),
       .replay_regs_diverged_i     (replay_regs_diverged),
@@ -370,6 +372,8 @@ module edg_top
     wdata_t log_tracker_wdata;
     log_rdata_t tracker_log_rdata;
     logic tracker_log_write_done;
+    logic [LOG_INDEX_W-1:0] tracker_log_write_index;
+    logic [1:0] tracker_log_write_resp;
     log_line_t log_replay_line;
     logic replay_log_pop;
     logic replay_log_done;
@@ -462,6 +466,8 @@ module edg_top
         .log_tracker_wdata_i              (log_tracker_wdata),
         .tracker_log_rdata_o              (tracker_log_rdata),
         .tracker_log_write_done_o         (tracker_log_write_done),
+        .tracker_log_write_index_o        (tracker_log_write_index),
+        .tracker_log_write_resp_o         (tracker_log_write_resp),
         .pool_mem_awvalid_o               (pool_mem_awvalid_o[c]),
         .mem_pool_awready_i               (mem_pool_awready_i[c]),
         .pool_mem_awid_o                  (pool_mem_awid_o[c]),
@@ -505,28 +511,31 @@ module edg_top
         .CHANNEL     (c),
         .LOG_RECORDS (LOG_RECORDS)
     ) u_trace_logger (
-        .clk                     (clk),
-        .rst_n                   (rst_sync_n),
-        .regs_log_time_i         (regs_time),
-        .regs_log_trace_base_i   (regs_config.trace_base),
-        .trace_log_command_i     (trace_channel_command),
-        .log_trace_state_o       (log_trace_state[c]),
-        .log_regs_counters_o     (log_regs_counters[c]),
-        .arbiter_log_commit_i    (arbiter_grant[c]),
-        .arbiter_log_next_seq_i  (arbiter_log_next_seq),
-        .log_arbiter_request_o   (log_arbiter_request),
-        .log_arbiter_urgent_o    (log_arbiter_urgent),
-        .log_arbiter_hold_o      (log_arbiter_hold),
-        .log_arbiter_header_o    (log_arbiter_header),
-        .arbiter_log_grant_i     (arbiter_log_grant),
-        .tracker_log_wdata_read_i(tracker_log_wdata_read),
-        .log_tracker_wdata_o     (log_tracker_wdata),
-        .tracker_log_rdata_i     (tracker_log_rdata),
-        .tracker_log_write_done_i(tracker_log_write_done),
-        .replay_log_command_i    (replay_channel_command),
-        .log_replay_line_o       (log_replay_line),
-        .replay_log_pop_i        (replay_log_pop),
-        .replay_log_done_i       (replay_log_done)
+        .clk                      (clk),
+        .rst_n                    (rst_sync_n),
+        .regs_log_time_i          (regs_time),
+        .regs_log_trace_base_i    (regs_config.trace_base),
+        .trace_log_command_i      (trace_channel_command),
+        .log_trace_state_o        (log_trace_state[c]),
+        .log_regs_counters_o      (log_regs_counters[c]),
+        .log_regs_failed_read_o   (log_regs_failed_read[c]),
+        .arbiter_log_commit_i     (arbiter_grant[c]),
+        .arbiter_log_next_seq_i   (arbiter_log_next_seq),
+        .log_arbiter_request_o    (log_arbiter_request),
+        .log_arbiter_urgent_o     (log_arbiter_urgent),
+        .log_arbiter_hold_o       (log_arbiter_hold),
+        .log_arbiter_header_o     (log_arbiter_header),
+        .arbiter_log_grant_i      (arbiter_log_grant),
+        .tracker_log_wdata_read_i (tracker_log_wdata_read),
+        .log_tracker_wdata_o      (log_tracker_wdata),
+        .tracker_log_rdata_i      (tracker_log_rdata),
+        .tracker_log_write_done_i (tracker_log_write_done),
+        .tracker_log_write_index_i(tracker_log_write_index),
+        .tracker_log_write_resp_i (tracker_log_write_resp),
+        .replay_log_command_i     (replay_channel_command),
+        .log_replay_line_o        (log_replay_line),
+        .replay_log_pop_i         (replay_log_pop),
+        .replay_log_done_i        (replay_log_done)
     );
 
     edg_replay_sequencer #(

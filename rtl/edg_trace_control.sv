@@ -314,6 +314,17 @@ module edg_trace_control
     end
   end
 
+  // The channels keep their damage from one capture start to the next, through any arm, so the
+  // status shows their flags as they are.
+  logic damaged_any;
+
+  always_comb begin
+    damaged_any = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      damaged_any = damaged_any || log_trace_state_i[c].damaged;
+    end
+  end
+
   // outputs
   assign trace_ingress_arm_o.armed            = ingress_armed;
   assign trace_ingress_arm_o.host_trigger     = config_q.host_trigger;
@@ -339,6 +350,7 @@ module edg_trace_control
   assign trace_regs_status_o.refused          = refused_q;
   assign trace_regs_status_o.stop_cause       = stop_cause_q;
   assign trace_regs_status_o.lost             = lost_q;
+  assign trace_regs_status_o.damaged          = damaged_any;
   assign trace_regs_stopped_o                 = stopped_pulse_q;
 
   assign trace_replay_busy_o                  = !state_idle;

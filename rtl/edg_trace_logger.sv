@@ -19,6 +19,7 @@ module edg_trace_logger
     // verilator lint_on UNUSEDSIGNAL
     output trace_channel_state_t                       log_trace_state_o,
     output trace_counters_t                            log_regs_counters_o,
+    output logic                                       log_regs_failed_read_o,
 
     // commits
     input grant_t             arbiter_log_commit_i,
@@ -32,10 +33,12 @@ module edg_trace_logger
     input  logic    arbiter_log_grant_i,
 
     // spill data and log read data
-    input  log_wdata_read_t tracker_log_wdata_read_i,
-    output wdata_t          log_tracker_wdata_o,
-    input  log_rdata_t      tracker_log_rdata_i,
-    input  logic            tracker_log_write_done_i,
+    input  log_wdata_read_t                   tracker_log_wdata_read_i,
+    output wdata_t                            log_tracker_wdata_o,
+    input  log_rdata_t                        tracker_log_rdata_i,
+    input  logic                              tracker_log_write_done_i,
+    input  logic            [LOG_INDEX_W-1:0] tracker_log_write_index_i,
+    input  logic            [            1:0] tracker_log_write_resp_i,
 
     // replay
     input  replay_command_t replay_log_command_i,
@@ -76,25 +79,27 @@ module edg_trace_logger
   end
 
   // units
-  log_line_t               pack_ring_line;
-  logic                    ring_pack_take;
-  logic                    pack_log_line_formed;
-  logic                    pack_log_empty;
-  logic                    pack_log_limit;
-  logic      [COUNT_W-1:0] pack_log_records;
-  logic      [COUNT_W-1:0] pack_log_dropped;
-  logic                    spill_ring_room;
-  logic                    ring_spill_valid;
-  logic      [ RING_W-1:0] ring_spill_index;
-  logic      [ DATA_W-1:0] ring_spill_data;
-  logic                    spill_ring_issue;
-  logic      [ RING_W-1:0] ring_spill_issue_index;
-  logic                    ring_spill_issue_room;
-  logic      [   RING_W:0] ring_log_used;
-  logic                    spill_log_empty;
-  logic                    spill_log_idle;
-  logic      [COUNT_W-1:0] spill_log_spilled;
-  logic                    region_open;
+  log_line_t                   pack_ring_line;
+  logic                        ring_pack_take;
+  logic                        pack_log_line_formed;
+  logic                        pack_log_empty;
+  logic                        pack_log_limit;
+  logic          [COUNT_W-1:0] pack_log_records;
+  logic          [COUNT_W-1:0] pack_log_dropped;
+  logic                        spill_ring_room;
+  logic                        ring_spill_valid;
+  logic          [ RING_W-1:0] ring_spill_index;
+  logic          [ DATA_W-1:0] ring_spill_data;
+  logic                        spill_ring_issue;
+  logic          [ RING_W-1:0] ring_spill_issue_index;
+  logic                        ring_spill_issue_room;
+  logic          [   RING_W:0] ring_log_used;
+  logic                        spill_log_empty;
+  logic                        spill_log_idle;
+  logic          [COUNT_W-1:0] spill_log_spilled;
+  trace_damage_t               spill_log_damage;
+  logic                        spill_ring_doomed;
+  logic                        region_open;
 
   edg_trace_pack #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -138,6 +143,7 @@ module edg_trace_logger
       .ring_spill_issue_index_o(ring_spill_issue_index),
       .ring_spill_issue_room_o (ring_spill_issue_room),
       .tracker_ring_rdata_i    (tracker_log_rdata_i),
+      .spill_ring_doomed_i     (spill_ring_doomed),
       .ring_replay_line_o      (log_replay_line_o),
       .replay_ring_pop_i       (replay_log_pop_i),
       .ring_log_used_o         (ring_log_used)
@@ -152,6 +158,7 @@ module edg_trace_logger
       .rst_n                      (rst_n),
       .log_spill_restart_i        (restart),
       .log_spill_clear_i          (clear),
+      .log_spill_start_i          (trace_log_command_i.start),
       .regs_spill_trace_base_i    (regs_log_trace_base_i),
       .log_spill_read_enable_i    (read_enable_q && region_open),
       .ring_spill_valid_i         (ring_spill_valid),
@@ -167,10 +174,15 @@ module edg_trace_logger
       .tracker_spill_wdata_read_i (tracker_log_wdata_read_i),
       .spill_tracker_wdata_o      (log_tracker_wdata_o),
       .tracker_spill_rdata_valid_i(tracker_log_rdata_i.valid),
+      .tracker_spill_rdata_index_i(tracker_log_rdata_i.index[RING_W-1:0]),
       .tracker_spill_write_done_i (tracker_log_write_done_i),
+      .tracker_spill_write_index_i(tracker_log_write_index_i),
+      .tracker_spill_write_resp_i (tracker_log_write_resp_i),
+      .spill_ring_doomed_o        (spill_ring_doomed),
       .spill_log_empty_o          (spill_log_empty),
       .spill_log_idle_o           (spill_log_idle),
-      .spill_log_spilled_o        (spill_log_spilled)
+      .spill_log_spilled_o        (spill_log_spilled),
+      .spill_log_damage_o         (spill_log_damage)
   );
 
   // region left to the capture or to the log reads
@@ -247,9 +259,26 @@ module edg_trace_logger
   assign log_trace_state_o.flushed = flushed_q;
   assign log_trace_state_o.idle = spill_log_idle;
   assign log_trace_state_o.dropped = (pack_log_dropped != '0);
+  assign log_trace_state_o.damaged = spill_log_damage.valid;
 
   assign log_regs_counters_o.records = pack_log_records;
   assign log_regs_counters_o.dropped = pack_log_dropped;
   assign log_regs_counters_o.spilled = spill_log_spilled;
+  assign log_regs_counters_o.damage = spill_log_damage;
+
+  // Every failed log read raises MEM_ERROR, a poisoned OKAY one too, and also when it comes back
+  // after the replay has ended. The counters are left to the tracker events.
+  logic failed_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_read_q <= 1'b0;
+    end else begin
+      failed_read_q <= tracker_log_rdata_i.valid &&
+          (tracker_log_rdata_i.resp[1] || tracker_log_rdata_i.poison);
+    end
+  end
+
+  assign log_regs_failed_read_o = failed_read_q;
 
 endmodule

@@ -288,4 +288,7 @@ module edg_trace_pack
   assign pack_log_records_o = records_q;
   assign pack_log_dropped_o = dropped_q;
 
+  // only a log read can fail
+  assign pack_ring_line_o.failed = 1'b0;
+
 endmodule

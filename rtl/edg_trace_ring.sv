@@ -12,8 +12,10 @@ module edg_trace_ring
     input logic log_ring_clear_i,
     input logic log_ring_replay_i,
 
-    // full lines from the packer
+    // full lines from the packer, which are never marked
+    // verilator lint_off UNUSEDSIGNAL
     input  log_line_t pack_ring_line_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic      ring_pack_take_o,
 
     // spill reads into the staging buffer
@@ -27,6 +29,7 @@ module edg_trace_ring
     output logic       [RING_W-1:0] ring_spill_issue_index_o,
     output logic                    ring_spill_issue_room_o,
     input  log_rdata_t              tracker_ring_rdata_i,
+    input  logic                    spill_ring_doomed_i,
 
     // lines toward the replay sequencer
     output log_line_t ring_replay_line_o,
@@ -44,6 +47,7 @@ module edg_trace_ring
   logic [    RING_W-1:0] spill_index_h1_q;
   logic                  present_h1_q;
   logic                  present_valid_q;
+  logic                  present_failed_q;
   logic [    DATA_W-1:0] present_data_q;
 
   // port users. Log read data has no back-pressure, so a fill always takes the port.
@@ -55,8 +59,13 @@ module edg_trace_ring
   logic                  present_valid;
   logic                  pop;
   logic [    RING_W-1:0] fill_index;
+  logic                  fill_failed;
 
+  // A failed log read marks the line it fills, and a read of the damaged region line is marked
+  // whatever its response, so a stale line of an earlier capture is never replayed.
   assign fill_index = tracker_ring_rdata_i.index[RING_W-1:0];
+  assign fill_failed = tracker_ring_rdata_i.resp[1] || tracker_ring_rdata_i.poison ||
+      spill_ring_doomed_i;
   assign ring_full = used_q[RING_W];
 
   // a line left over from an ended replay is never shown, and the next start drops it
@@ -173,6 +182,45 @@ module edg_trace_ring
     end
   end
 
+  // Replay stops at the first marked line in region order, because the channel diverges there
+  // or is done before it, so only the earliest mark is kept instead of a bit for every line.
+  // Marks are ordered by their distance from the read pointer, which no unread line passes.
+  logic              mark_valid_q;
+  logic [RING_W-1:0] mark_index_q;
+  logic [RING_W-1:0] fill_distance;
+  logic [RING_W-1:0] mark_distance;
+  logic              mark_reached;
+  logic              mark_take;
+
+  assign fill_distance = fill_index - read_index_q;
+  assign mark_distance = mark_index_q - read_index_q;
+  assign mark_reached = present_read && mark_valid_q && (read_index_q == mark_index_q);
+  assign mark_take = fill && fill_failed &&
+      (!mark_valid_q || mark_reached || (fill_distance < mark_distance));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+      mark_index_q <= '0;
+    end else if (log_ring_clear_i) begin
+      mark_valid_q <= 1'b0;
+      mark_index_q <= '0;
+    end else if (mark_take) begin
+      mark_valid_q <= 1'b1;
+      mark_index_q <= fill_index;
+    end else if (mark_reached) begin
+      mark_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      present_failed_q <= 1'b0;
+    end else if (present_read) begin
+      present_failed_q <= mark_reached;
+    end
+  end
+
   assign ring_pack_take_o = line_write;
   assign ring_spill_valid_o = spill_h1_q;
   assign ring_spill_index_o = spill_index_h1_q;
@@ -180,6 +228,7 @@ module edg_trace_ring
   assign ring_spill_issue_index_o = write_index_q;
   assign ring_spill_issue_room_o = !ring_full;
   assign ring_replay_line_o.valid = present_valid;
+  assign ring_replay_line_o.failed = present_failed_q;
   assign ring_replay_line_o.data = present_data_q;
   assign ring_log_used_o = used_q;
 

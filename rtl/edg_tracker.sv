@@ -31,10 +31,12 @@ module edg_tracker
     input  wdata_t      [NUM_HOSTS-1:0] ingress_tracker_wdata_i,
 
     // spill data from the trace ring, log read data into it
-    output log_wdata_read_t tracker_log_wdata_read_o,
-    input  wdata_t          log_tracker_wdata_i,
-    output log_rdata_t      tracker_log_rdata_o,
-    output logic            tracker_log_write_done_o,
+    output log_wdata_read_t                   tracker_log_wdata_read_o,
+    input  wdata_t                            log_tracker_wdata_i,
+    output log_rdata_t                        tracker_log_rdata_o,
+    output logic                              tracker_log_write_done_o,
+    output logic            [LOG_INDEX_W-1:0] tracker_log_write_index_o,
+    output logic            [            1:0] tracker_log_write_resp_o,
 
     // axi4 master
     output logic                    pool_mem_awvalid_o,
@@ -92,7 +94,7 @@ module edg_tracker
   logic [1:0] complete_is_host;
   logic [1:0] complete_epoch;
   logic [1:0] complete_first_class;
-  logic [LOG_INDEX_W-1:0] complete_log_index;
+  logic [1:0][LOG_INDEX_W-1:0] complete_log_index;
   logic [1:0] log_free;
   logic [1:0][ENTRY_W-1:0] log_free_entry;
   logic [ENTRY_W-1:0] move_index;
@@ -232,6 +234,8 @@ module edg_tracker
       .complete_entries_log_free_entry_o(log_free_entry),
       .tracker_log_rdata_o              (tracker_log_rdata_o),
       .tracker_log_write_done_o         (tracker_log_write_done_o),
+      .tracker_log_write_index_o        (tracker_log_write_index_o),
+      .tracker_log_write_resp_o         (tracker_log_write_resp_o),
       .complete_ready_push_o            (ready_push),
       .complete_ready_entry_o           (ready_entry),
       .complete_ready_host_o            (ready_host),

@@ -28,12 +28,12 @@ module edg_tracker_complete
     output rdata_t               complete_buffer_data_o,
 
     // entry fields, r side then b side
-    output logic [            1:0][  ENTRY_W-1:0] complete_entries_index_o,
-    input  logic [            1:0][HOST_ID_W-1:0] entries_complete_host_i,
-    input  logic [            1:0]                entries_complete_is_host_i,
-    input  logic [            1:0]                entries_complete_epoch_i,
-    input  logic [            1:0]                entries_complete_first_class_i,
-    input  logic [LOG_INDEX_W-1:0]                entries_complete_log_index_i,
+    output logic [1:0][    ENTRY_W-1:0] complete_entries_index_o,
+    input  logic [1:0][  HOST_ID_W-1:0] entries_complete_host_i,
+    input  logic [1:0]                  entries_complete_is_host_i,
+    input  logic [1:0]                  entries_complete_epoch_i,
+    input  logic [1:0]                  entries_complete_first_class_i,
+    input  logic [1:0][LOG_INDEX_W-1:0] entries_complete_log_index_i,
 
     // completion at memory
     output complete_t   [1:0] tracker_hazard_complete_o,
@@ -41,10 +41,12 @@ module edg_tracker_complete
     output logic        [1:0] tracker_arbiter_second_done_o,
 
     // log commands, freed here and answered toward the trace logger
-    output logic       [1:0]              complete_entries_log_free_o,
-    output logic       [1:0][ENTRY_W-1:0] complete_entries_log_free_entry_o,
-    output log_rdata_t                    tracker_log_rdata_o,
-    output logic                          tracker_log_write_done_o,
+    output logic       [            1:0]              complete_entries_log_free_o,
+    output logic       [            1:0][ENTRY_W-1:0] complete_entries_log_free_entry_o,
+    output log_rdata_t                                tracker_log_rdata_o,
+    output logic                                      tracker_log_write_done_o,
+    output logic       [LOG_INDEX_W-1:0]              tracker_log_write_index_o,
+    output logic       [            1:0]              tracker_log_write_resp_o,
 
     // ready-list pushes
     output logic [1:0]                complete_ready_push_o,
@@ -209,19 +211,33 @@ module edg_tracker_complete
   // The entry lookup that tells a log command from a host one fills c1, so log read
   // data is held one more stage and leaves with the entry's release in c2.
   logic [LOG_INDEX_W-1:0] log_index2_q;
+  logic [1:0] log_resp2_q;
+  logic log_poison2_q;
   logic [DATA_W-1:0] log_data2_q;
+  logic [LOG_INDEX_W-1:0] log_write_index2_q;
+  logic [1:0] log_write_resp2_q;
 
   always_ff @(posedge clk) begin
     if (beat1_valid_q[SIDE_R] && !entries_complete_is_host_i[SIDE_R]) begin
-      log_index2_q <= entries_complete_log_index_i;
-      log_data2_q  <= rdata1_q;
+      log_index2_q  <= entries_complete_log_index_i[SIDE_R];
+      log_resp2_q   <= beat1_q[SIDE_R].resp;
+      log_poison2_q <= ruser1_q;
+      log_data2_q   <= rdata1_q;
+    end
+    if (beat1_valid_q[SIDE_B] && !entries_complete_is_host_i[SIDE_B]) begin
+      log_write_index2_q <= entries_complete_log_index_i[SIDE_B];
+      log_write_resp2_q  <= beat1_q[SIDE_B].resp;
     end
   end
 
   assign tracker_log_rdata_o.valid = complete_entries_log_free_o[SIDE_R];
   assign tracker_log_rdata_o.index = log_index2_q;
+  assign tracker_log_rdata_o.resp = log_resp2_q;
+  assign tracker_log_rdata_o.poison = log_poison2_q;
   assign tracker_log_rdata_o.data = log_data2_q;
   assign tracker_log_write_done_o = complete_entries_log_free_o[SIDE_B];
+  assign tracker_log_write_index_o = log_write_index2_q;
+  assign tracker_log_write_resp_o = log_write_resp2_q;
 
   assign complete_read_beat_o = beat1_valid_q[SIDE_R];
   assign complete_poison_o = beat1_valid_q[SIDE_R] && ruser1_q;

@@ -43,7 +43,7 @@ module edg_tracker_entries
     output logic [1:0] entries_complete_is_host_o,
     output logic [1:0] entries_complete_epoch_o,
     output logic [1:0] entries_complete_first_class_o,
-    output logic [LOG_INDEX_W-1:0] entries_complete_log_index_o,
+    output logic [1:0][LOG_INDEX_W-1:0] entries_complete_log_index_o,
 
     // response move read port
     input logic [ENTRY_W-1:0] move_entries_index_i,
@@ -99,12 +99,11 @@ module edg_tracker_entries
     assign entries_complete_epoch_o[side] = entry_q[complete_entries_index_i[side]].epoch;
     assign entries_complete_first_class_o[side] =
         entry_q[complete_entries_index_i[side]].first_class;
+    // a log command returns the index it was granted with
+    assign entries_complete_log_index_o[side] = {
+      entry_q[complete_entries_index_i[side]].slot, entry_q[complete_entries_index_i[side]].tag
+    };
   end
-
-  // a log read returns its ring line index with the data
-  assign entries_complete_log_index_o = {
-    entry_q[complete_entries_index_i[0]].slot, entry_q[complete_entries_index_i[0]].tag
-  };
 
   // Free entries are kept as a bit vector, so a release from the response move and
   // two log releases after completion can all land in one cycle. The offer register

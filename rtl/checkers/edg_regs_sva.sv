@@ -3,31 +3,33 @@ module edg_regs_sva
 #(
     parameter int unsigned NUM_CHANNELS = 4
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           apb_psel_i,
-    input logic                                           apb_penable_i,
-    input logic                                           apb_pwrite_i,
-    input logic           [  APB_ADDR_W-1:0]              apb_paddr_i,
-    input logic           [  APB_DATA_W-1:0]              apb_pwdata_i,
-    input logic           [APB_DATA_W/8-1:0]              apb_pstrb_i,
-    input logic           [  APB_DATA_W-1:0]              apb_prdata_o,
-    input logic                                           apb_pready_o,
-    input logic                                           apb_pslverr_o,
-    input logic                                           ready_q,
-    input logic                                           write_access,
-    input logic                                           commit,
-    input config_t                                        regs_config_o,
-    input logic                                           regs_extent_command_valid_o,
-    input trace_config_t                                  regs_trace_config_o,
-    input trace_command_t                                 regs_trace_command_o,
-    input logic           [   TIMEOUT_W-1:0]              regs_replay_timeout_o,
-    input logic           [NUM_CHANNELS-1:0][COUNT_W-1:0] regs_replay_length_o,
-    input logic           [       IRQ_W-1:0]              irq_status_q,
-    input logic           [       IRQ_W-1:0]              irq_enable_q,
-    input logic           [       IRQ_W-1:0]              irq_set,
-    input logic           [       IRQ_W-1:0]              irq_clear,
-    input logic                                           pool_irq_o
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            apb_psel_i,
+    input logic                                            apb_penable_i,
+    input logic                                            apb_pwrite_i,
+    input logic            [  APB_ADDR_W-1:0]              apb_paddr_i,
+    input logic            [  APB_DATA_W-1:0]              apb_pwdata_i,
+    input logic            [APB_DATA_W/8-1:0]              apb_pstrb_i,
+    input logic            [  APB_DATA_W-1:0]              apb_prdata_o,
+    input logic                                            apb_pready_o,
+    input logic                                            apb_pslverr_o,
+    input logic                                            ready_q,
+    input logic                                            write_access,
+    input logic                                            commit,
+    input config_t                                         regs_config_o,
+    input logic                                            regs_extent_command_valid_o,
+    input trace_config_t                                   regs_trace_config_o,
+    input trace_command_t                                  regs_trace_command_o,
+    input logic            [   TIMEOUT_W-1:0]              regs_replay_timeout_o,
+    input logic            [NUM_CHANNELS-1:0][COUNT_W-1:0] regs_replay_length_o,
+    input logic            [       IRQ_W-1:0]              irq_status_q,
+    input logic            [       IRQ_W-1:0]              irq_enable_q,
+    input logic            [       IRQ_W-1:0]              irq_set,
+    input logic            [       IRQ_W-1:0]              irq_clear,
+    input logic                                            pool_irq_o,
+    input trace_status_t                                   trace_regs_status_i,
+    input trace_counters_t [NUM_CHANNELS-1:0]              log_regs_counters_i
 );
 
   default clocking @(posedge clk);
@@ -111,6 +113,34 @@ module edg_regs_sva
   a_irq_follows_status :
   assert property ($past(rst_n) |-> pool_irq_o == $past(|(irq_status_q & irq_enable_q)));
 
+  // damage reads return the state of the setup phase
+  logic read_done;
+
+  assign read_done = apb_pready_o && !apb_pwrite_i && !apb_pslverr_o;
+
+  a_damaged_status_read :
+  assert property (read_done && apb_paddr_i == REG_TRACE_STATUS |-> apb_prdata_o[9] == $past(
+      trace_regs_status_i.damaged
+  ));
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_damage
+    localparam logic [APB_ADDR_W-1:0] BLOCK = REG_CHANNEL_BASE + APB_ADDR_W'(c) * REG_CHANNEL_STRIDE;
+
+    a_damaged_low_read :
+    assert property (read_done && apb_paddr_i == BLOCK + CREG_TRACE_DAMAGED_LO |->
+        apb_prdata_o == $past(
+        log_regs_counters_i[c].damage.line[APB_DATA_W-1:0]
+    ));
+    a_damaged_high_read :
+    assert property (read_done && apb_paddr_i == BLOCK + CREG_TRACE_DAMAGED_HI |->
+        apb_prdata_o[31] == $past(
+        log_regs_counters_i[c].damage.valid
+    ) && apb_prdata_o[30:POOL_LINE_W-APB_DATA_W] == '0 &&
+        apb_prdata_o[POOL_LINE_W-APB_DATA_W-1:0] == $past(
+        log_regs_counters_i[c].damage.line[POOL_LINE_W-1:APB_DATA_W]
+    ));
+  end
+
 endmodule
 
 bind edg_regs edg_regs_sva #(
@@ -140,5 +170,7 @@ bind edg_regs edg_regs_sva #(
     .irq_enable_q               (irq_enable_q),
     .irq_set                    (irq_set),
     .irq_clear                  (irq_clear),
-    .pool_irq_o                 (pool_irq_o)
+    .pool_irq_o                 (pool_irq_o),
+    .trace_regs_status_i        (trace_regs_status_i),
+    .log_regs_counters_i        (log_regs_counters_i)
 );

@@ -96,6 +96,11 @@ module edg_replay_control_sva
     assert property (replay_control_state_i[c].diverge |->
         replay_control_state_i[c].divergence.channel == CHANNEL_ID_W'(c) &&
         replay_control_state_i[c].divergence.kind == RECORD_DIVERGE);
+    a_divergence_cause :
+    assert property (replay_control_state_i[c].diverge |->
+        replay_control_state_i[c].divergence.cause <= DIVERGE_LOG_ERROR &&
+        replay_control_state_i[c].divergence.reserved_low == '0 &&
+        replay_control_state_i[c].divergence.reserved_high == '0);
   end
 
 endmodule

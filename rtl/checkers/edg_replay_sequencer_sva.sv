@@ -28,6 +28,11 @@ module edg_replay_sequencer_sva
     input logic                                         present_valid_q,
     input logic                                         next_valid_q,
     input logic                                         present_commit,
+    input logic                                         present_failed,
+    input logic                                         line_free,
+    input logic                                         unpack_failed_q,
+    input logic                  [     POOL_LINE_W-1:0] unpack_line_count_q,
+    input logic                  [     POOL_LINE_W-1:0] unpack_first_line_q,
     input logic                                         unpack_valid,
     input logic                                         unpack_take,
     input logic                  [         COUNT_W-1:0] remaining_q,
@@ -112,8 +117,23 @@ module edg_replay_sequencer_sva
 
   for (genvar r = 0; r < RECORDS_PER_LINE; r++) begin : g_slot
     a_pending_kept :
-    assert property (pending_q[r] |-> (kind_q[r] != RECORD_PAD) && (kind_q[r] != RECORD_START));
+    assert property (pending_q[r] && !unpack_failed_q |->
+        (kind_q[r] != RECORD_PAD) && (kind_q[r] != RECORD_START));
   end
+
+  // a marked line is loaded whole, after every record of the line before it, as one error record
+  a_marked_in_order :
+  assert property (replay_log_pop_o && log_replay_line_i.failed |-> line_free);
+  a_marked_alone :
+  assert property (unpack_failed_q |-> pending_q == RECORDS_PER_LINE'(1) || pending_q == '0);
+  a_marked_line_number :
+  assert property (replay_log_pop_o && log_replay_line_i.failed |=>
+      unpack_failed_q && pending_q == RECORDS_PER_LINE'(1) &&
+      unpack_first_line_q == $past(
+      unpack_line_count_q
+  ));
+  a_marked_not_presented :
+  assert property (present_failed |-> !replay_arbiter_valid_o && !arbiter_replay_grant_i);
 
   // presented record and the one behind it
   a_queue_order :
@@ -169,6 +189,21 @@ module edg_replay_sequencer_sva
   a_divergence_unobserved :
   assert property (diverge && !divergence.observed_valid |->
       (divergence.observed_opcode == '0) && (divergence.observed_line == '0));
+  a_divergence_log_error :
+  assert property (diverge && (divergence.cause == DIVERGE_LOG_ERROR) |-> (divergence.host == '0) &&
+      (divergence.expected_opcode == '0) && (divergence.seq == '0) && !divergence.observed_valid);
+  a_log_error_real :
+  assert property (diverge && (divergence.cause == DIVERGE_LOG_ERROR) |-> $past(
+      run && present_failed, 2
+  ));
+  a_log_error_raised :
+  assert property (run && present_failed && !diverged_q |-> ##[1:2] (diverge || !active));
+  a_no_done_at_marked :
+  assert property (present_failed && !done_q |=> !done_q);
+  c_log_error :
+  cover property (diverge && (divergence.cause == DIVERGE_LOG_ERROR));
+  c_done_before_marked :
+  cover property (done && unpack_failed_q);
   a_divergence_gap :
   assert property (diverge && (divergence.cause == DIVERGE_GAP) |-> (divergence.host == '0) &&
       (divergence.expected_opcode == '0) && (divergence.expected_line == '0) &&
@@ -214,6 +249,11 @@ bind edg_replay_sequencer edg_replay_sequencer_sva #(
     .present_valid_q           (present_valid_q),
     .next_valid_q              (next_valid_q),
     .present_commit            (present_commit),
+    .present_failed            (present_failed),
+    .line_free                 (u_unpack.line_free),
+    .unpack_failed_q           (u_unpack.failed_q),
+    .unpack_line_count_q       (u_unpack.line_count_q),
+    .unpack_first_line_q       (u_unpack.line_q[0]),
     .unpack_valid              (unpack_valid),
     .unpack_take               (unpack_take),
     .remaining_q               (remaining_q),

@@ -48,6 +48,7 @@ module edg_trace_control_sva
   logic settled;
   logic any_trigger;
   logic flushed_all;
+  logic damaged_any;
 
   assign settled = (settled_q > 3'(START_DELAY));
 
@@ -58,8 +59,10 @@ module edg_trace_control_sva
           ingress_trace_trigger_i[h].range;
     end
     flushed_all = 1'b1;
+    damaged_any = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       flushed_all = flushed_all && log_trace_state_i[c].flushed;
+      damaged_any = damaged_any || log_trace_state_i[c].damaged;
     end
   end
 
@@ -208,6 +211,11 @@ module edg_trace_control_sva
   ) && $past(
       regs_trace_command_i.stop
   )));
+  // damage belongs to the channels, so neither an arm nor a stop changes it here
+  a_damaged_status :
+  assert property (trace_regs_status_o.damaged == damaged_any);
+  c_arm_while_damaged :
+  cover property (arm_take && trace_regs_status_o.damaged);
   a_lost_sticky :
   assert property (trace_regs_status_o.lost && !arm_take |=> trace_regs_status_o.lost);
 

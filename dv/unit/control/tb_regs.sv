@@ -80,6 +80,7 @@ module tb_regs;
     trace_status_t                                   trace_status;
     logic                                            trace_stopped;
     trace_counters_t [NUM_CHANNELS-1:0]              trace_counters;
+    logic            [NUM_CHANNELS-1:0]              failed_reads;
     replay_status_t                                  replay_status;
     divergence_t                                     divergence;
     logic                                            replay_diverged;
@@ -123,6 +124,7 @@ module tb_regs;
         .trace_regs_status_i        (trace_status),
         .trace_regs_stopped_i       (trace_stopped),
         .log_regs_counters_i        (trace_counters),
+        .log_regs_failed_read_i     (failed_reads),
         .replay_regs_status_i       (replay_status),
         .replay_regs_divergence_i   (divergence),
         .replay_regs_diverged_i     (replay_diverged),
@@ -258,7 +260,7 @@ module tb_regs;
       if ((address >= 'h400) && (address < CHANNEL_END)) begin
         offset = (address - 'h400) % 'h40;
         if (offset == 'h1C) r = '{KIND_RW, 32'hFFFF_FFFF, '0};
-        else if (offset <= 'h20) r = '{KIND_OTHER, '0, '0};
+        else if (offset <= 'h28) r = '{KIND_OTHER, '0, '0};
       end
       return r;
     endfunction
@@ -274,13 +276,13 @@ module tb_regs;
       logic [127:0] bits;
       bits          = '0;
       bits[2:0]     = 3'(divergence.kind);
-      bits[4:3]     = 2'(divergence.cause);
-      bits[6:5]     = divergence.channel;
-      bits[9:7]     = divergence.host;
-      bits[12:10]   = divergence.expected_opcode;
-      bits[15:13]   = divergence.observed_opcode;
-      bits[16]      = divergence.observed_valid;
-      bits[23:17]   = divergence.reserved_low;
+      bits[5:3]     = 3'(divergence.cause);
+      bits[7:6]     = divergence.channel;
+      bits[10:8]    = divergence.host;
+      bits[13:11]   = divergence.expected_opcode;
+      bits[16:14]   = divergence.observed_opcode;
+      bits[17]      = divergence.observed_valid;
+      bits[23:18]   = divergence.reserved_low;
       bits[47:24]   = divergence.seq;
       bits[83:48]   = divergence.expected_line;
       bits[119:84]  = divergence.observed_line;
@@ -311,7 +313,8 @@ module tb_regs;
         'h04C: return {25'd0, extent_state.status, 2'd0, extent_state.done, extent_state.busy};
         'h084: begin
           return {
-            23'd0,
+            22'd0,
+            trace_status.damaged,
             trace_status.lost,
             1'b0,
             trace_status.stop_cause,
@@ -359,6 +362,11 @@ module tb_regs;
         'h14: return trace_counters[block].records;
         'h18: return trace_counters[block].dropped;
         'h20: return trace_counters[block].spilled;
+        'h24: return trace_counters[block].damage.line[31:0];
+        'h28:
+        return {
+          trace_counters[block].damage.valid, 27'd0, trace_counters[block].damage.line[35:32]
+        };
         default: return channel_counts[block][offset/4];
       endcase
     endfunction
@@ -596,6 +604,7 @@ module tb_regs;
       trace_status    = '0;
       trace_stopped   = 1'b0;
       trace_counters  = '0;
+      failed_reads    = '0;
       replay_status   = '0;
       divergence      = '0;
       replay_diverged = 1'b0;
@@ -614,7 +623,7 @@ module tb_regs;
       replay_status = replay_status_t'($bits(replay_status_t)'($urandom));
       divergence = divergence_t'({$urandom, $urandom, $urandom, $urandom});
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        trace_counters[c] = trace_counters_t'({$urandom, $urandom, $urandom});
+        trace_counters[c] = trace_counters_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
       end
     endtask
 
@@ -649,6 +658,12 @@ module tb_regs;
             };
           end
         end
+        // a failed log read raises MEM_ERROR without counting
+        failed_reads = '0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          failed_reads[c] = ($urandom_range(63) == 0);
+          if (failed_reads[c]) irq_status_model[IRQ_MEM_ERROR] = 1'b1;
+        end
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           channel_events[c] = channel_event_t'($urandom_range(31));
           channel_counts[c][0] += 32'(channel_events[c].grant);
@@ -663,6 +678,7 @@ module tb_regs;
       request        = '0;
       host_events    = '0;
       channel_events = '0;
+      failed_reads   = '0;
     endtask
 
     logic [31:0] data;
@@ -728,6 +744,22 @@ module tb_regs;
         randomize_status();
         for (int a = 'h084; a <= 'h0DC; a += 4) check_access(1'b0, a, '0, '0);
         for (int a = 'h400; a < CHANNEL_END; a += 4) check_access(1'b0, a, '0, '0);
+      end
+
+      // damage of each channel and the status bit, each read against a value set alone
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        trace_counters = '0;
+        trace_status   = '0;
+        for (int i = 0; i < 4; i++) begin
+          trace_counters[c].damage.valid = 1'(i != 0);
+          trace_counters[c].damage.line = {4'(1 << i), 32'h8000_0001 << i};
+          trace_status.damaged = trace_counters[c].damage.valid;
+          for (int a = 'h400; a < CHANNEL_END; a += 4) check_access(1'b0, a, '0, '0);
+          check_access(1'b0, 'h084, '0, '0);
+          check_access(1'b1, 'h400 + 'h40 * c + 'h24, 32'hFFFF_FFFF, 4'hF);
+          check_access(1'b1, 'h400 + 'h40 * c + 'h28, 32'hFFFF_FFFF, 4'hF);
+          check_access(1'b0, 'h400 + 'h40 * c + 'h28, '0, '0);
+        end
       end
 
       // random accesses with strobes, commits checked a cycle after their write
@@ -903,6 +935,23 @@ module tb_regs;
         repeat (2) @(negedge clk);
         if (irq) fail($sformatf("irq high after clearing interrupt bit %0d", 4 + i));
       end
+
+      // a failed log read of each channel alone raises MEM_ERROR and counts nothing
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        check_access(1'b1, 'h010, 32'h7F, 4'h1);
+        irq_status_model = '0;
+        @(negedge clk);
+        failed_reads[c] = 1'b1;
+        @(negedge clk);
+        failed_reads = '0;
+        irq_status_model[IRQ_MEM_ERROR] = 1'b1;
+        check_access(1'b0, 'h010, '0, '0);
+        for (int a = 'h400 + 'h40 * c; a < 'h400 + 'h40 * c + 'h14; a += 4) begin
+          check_access(1'b0, a, '0, '0);
+        end
+      end
+      check_access(1'b1, 'h010, 32'h7F, 4'h1);
+      irq_status_model = '0;
 
       // an event in the access phase of its clearing write stays set
       fork

@@ -20,6 +20,7 @@ module tb_edg_trace_logger;
   trace_channel_command_t              command;
   trace_channel_state_t                state;
   trace_counters_t                     counters;
+  logic                                failed_read;
   grant_t                              commit;
   logic                   [ SEQ_W-1:0] next_seq;
   logic                                request;
@@ -31,6 +32,8 @@ module tb_edg_trace_logger;
   wdata_t                              wdata;
   log_rdata_t                          rdata;
   logic                                write_done;
+  logic                   [      11:0] write_index;
+  logic                   [       1:0] write_resp;
   replay_command_t                     replay_command;
   log_line_t                           replay_line;
   logic                                pop;
@@ -43,28 +46,31 @@ module tb_edg_trace_logger;
       .LOG_RECORDS  (LOG_RECORDS),
       .REGION_LINE_W(REGION_LINE_W)
   ) u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .regs_log_time_i         (time_base),
-      .regs_log_trace_base_i   (trace_base),
-      .trace_log_command_i     (command),
-      .log_trace_state_o       (state),
-      .log_regs_counters_o     (counters),
-      .arbiter_log_commit_i    (commit),
-      .arbiter_log_next_seq_i  (next_seq),
-      .log_arbiter_request_o   (request),
-      .log_arbiter_urgent_o    (urgent),
-      .log_arbiter_hold_o      (hold),
-      .log_arbiter_header_o    (header),
-      .arbiter_log_grant_i     (log_grant),
-      .tracker_log_wdata_read_i(wdata_read),
-      .log_tracker_wdata_o     (wdata),
-      .tracker_log_rdata_i     (rdata),
-      .tracker_log_write_done_i(write_done),
-      .replay_log_command_i    (replay_command),
-      .log_replay_line_o       (replay_line),
-      .replay_log_pop_i        (pop),
-      .replay_log_done_i       (done)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_log_time_i          (time_base),
+      .regs_log_trace_base_i    (trace_base),
+      .trace_log_command_i      (command),
+      .log_trace_state_o        (state),
+      .log_regs_counters_o      (counters),
+      .log_regs_failed_read_o   (failed_read),
+      .arbiter_log_commit_i     (commit),
+      .arbiter_log_next_seq_i   (next_seq),
+      .log_arbiter_request_o    (request),
+      .log_arbiter_urgent_o     (urgent),
+      .log_arbiter_hold_o       (hold),
+      .log_arbiter_header_o     (header),
+      .arbiter_log_grant_i      (log_grant),
+      .tracker_log_wdata_read_i (wdata_read),
+      .log_tracker_wdata_o      (wdata),
+      .tracker_log_rdata_i      (rdata),
+      .tracker_log_write_done_i (write_done),
+      .tracker_log_write_index_i(write_index),
+      .tracker_log_write_resp_i (write_resp),
+      .replay_log_command_i     (replay_command),
+      .log_replay_line_o        (replay_line),
+      .replay_log_pop_i         (pop),
+      .replay_log_done_i        (done)
   );
 
   initial clk = 1'b0;
@@ -79,6 +85,8 @@ module tb_edg_trace_logger;
   int unsigned         b_max;
   int unsigned         r_max;
   int unsigned         pop_percent;
+  int unsigned         b_fail_percent;
+  int unsigned         r_fail_percent;
 
   // arbiter and time base
   longint              cycle;
@@ -130,7 +138,27 @@ module tb_edg_trace_logger;
     longint    due;
     bit [35:0] line;
     bit [11:0] index;
+    bit        held;
   } completion_t;
+
+  // failed log beats: responses chosen by region line, and the damage the channel must keep
+  localparam int FAIL_SLVERR = 1;
+  localparam int FAIL_DECERR = 2;
+  localparam int FAIL_POISON = 3;
+
+  int                  write_fail_line      [longint];
+  int                  read_fail_line       [longint];
+  longint              hold_write_line;
+  bit                  damage_valid;
+  longint              damage_line;
+  bit                  read_marked          [longint];
+  line_bits_t          read_data            [longint];
+  int unsigned         failed_writes;
+  bit                  failed_read_sent;
+  bit                  failed_read_due;
+  int unsigned         failed_reads;
+  int unsigned         marked_lines;
+  longint              first_flagged;
 
   log_command_t        w_queue              [$];
   bit                  w_capture;
@@ -215,7 +243,8 @@ module tb_edg_trace_logger;
       end
       memory[w_capture_command.line] = wdata.data;
       b_pending.push_back('{cycle + 1 + $urandom_range(b_max), w_capture_command.line,
-                          w_capture_command.index});
+                          w_capture_command.index,
+                          longint'(w_capture_command.line - base_line) == hold_write_line});
     end
 
     command.clear = 1'b0;
@@ -249,6 +278,7 @@ module tb_edg_trace_logger;
       model.start(start_cause, 24'(seq_counter), start_cut);
       logging = 1'b1;
       offered = 1;
+      damage_valid = 1'b0;
     end else if (stop_request) begin
       stop_request      = 1'b0;
       command.stop      = 1'b1;
@@ -268,6 +298,9 @@ module tb_edg_trace_logger;
       read_count            = 0;
       present_count         = 0;
       done_cycle            = -1;
+      read_data.delete();
+      read_marked.delete();
+      first_flagged = -1;
     end
     replay_command.active = replay_active;
 
@@ -322,27 +355,58 @@ module tb_edg_trace_logger;
       wdata_read.index  = w_capture_command.index;
       w_capture         = 1'b1;
     end
-    write_done = 1'b0;
+    write_done  = 1'b0;
+    write_index = $urandom();
+    write_resp  = 2'($urandom_range(1));
     begin
       int b;
+      completion_t c;
       b = take_due(b_pending);
       if (b >= 0) begin
+        longint n;
+        c = b_pending[b];
         b_pending.delete(b);
+        n = longint'(c.line - base_line);
         write_done = 1'b1;
+        write_index = c.index;
+        if (write_fail_line.exists(n) || chance(b_fail_percent)) begin
+          write_resp = ($urandom_range(1) == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+          failed_writes++;
+          if (!damage_valid || n < damage_line) damage_line = n;
+          damage_valid = 1'b1;
+        end
         writes_out--;
       end
     end
+    // a failed log read is reported to the interrupts in the next cycle
+    failed_read_due = failed_read_sent;
+    failed_read_sent = 1'b0;
     rdata = '0;
     begin
       int r;
       completion_t c;
       r = take_due(r_pending);
       if (r >= 0) begin
+        longint n;
+        int kind;
         c = r_pending[r];
         r_pending.delete(r);
+        n = longint'(c.line - replay_base_line);
+        kind = read_fail_line.exists(n) ? read_fail_line[n] :
+            (chance(r_fail_percent) ? $urandom_range(FAIL_POISON, FAIL_SLVERR) : 0);
         rdata.valid = 1'b1;
         rdata.index = c.index;
-        rdata.data  = memory_line(c.line);
+        rdata.resp   = (kind == FAIL_SLVERR) ? AXI_RESP_SLVERR :
+            (kind == FAIL_DECERR) ? AXI_RESP_DECERR : 2'($urandom_range(1));
+        rdata.poison = (kind == FAIL_POISON);
+        // a failed beat brings whatever data the memory had
+        rdata.data = (kind == FAIL_SLVERR || kind == FAIL_DECERR) ? {16{$urandom()}} :
+            memory_line(c.line);
+        read_data[n] = rdata.data;
+        read_marked[n] = (kind != 0) || (damage_valid && n == damage_line);
+        if (kind != 0) failed_reads++;
+        failed_read_sent = (kind != 0);
+        if (read_marked[n]) marked_lines++;
         reads_out--;
       end
     end
@@ -350,12 +414,27 @@ module tb_edg_trace_logger;
     // replay sequencer
     pop = 1'b0;
     if (replay_active && replay_line.valid && done_cycle < 0 && chance(pop_percent)) begin
-      if (replay_line.data != memory_line(replay_base_line + 36'(present_count))) begin
-        fail($sformatf(
-             "replay line %0d differs from region line %h",
-             present_count,
-             replay_base_line + 36'(present_count)
-             ));
+      if (!read_data.exists(present_count)) begin
+        fail($sformatf("replay line %0d presented before its read returned", present_count));
+      end else begin
+        if (replay_line.data != read_data[present_count]) begin
+          fail($sformatf(
+               "replay line %0d differs from region line %h",
+               present_count,
+               replay_base_line + 36'(present_count)
+               ));
+        end
+        // replay stops at the first marked line, so marks behind it need not show
+        if ((first_flagged < 0 || replay_line.failed) &&
+            replay_line.failed != read_marked[present_count]) begin
+          fail($sformatf(
+               "replay line %0d marked %0d, expected %0d",
+               present_count,
+               replay_line.failed,
+               read_marked[present_count]
+               ));
+        end
+        if (replay_line.failed && first_flagged < 0) first_flagged = present_count;
       end
       pop = 1'b1;
       present_count++;
@@ -377,7 +456,7 @@ module tb_edg_trace_logger;
   // index of a random due completion, or -1
   function automatic int take_due(ref completion_t list[$]);
     int due[$];
-    foreach (list[i]) if (list[i].due <= cycle) due.push_back(i);
+    foreach (list[i]) if (list[i].due <= cycle && !list[i].held) due.push_back(i);
     if (due.size() == 0) return -1;
     return due[$urandom_range(due.size()-1)];
   endfunction
@@ -400,9 +479,21 @@ module tb_edg_trace_logger;
              base_line + 36'(spill_count)
              ));
       end
-      // the ring is emptied at the arm, so line n of the capture sits at ring line n mod size
-      if (c.index != 12'(spill_count % RING_LINES)) begin
-        fail($sformatf("spill %0d from ring line %0d", spill_count, c.index));
+      // a spill write carries its region line modulo 4096, whose low bits are its ring line
+      if (c.index != 12'(spill_count % 4096)) begin
+        fail($sformatf("spill %0d with index %0d", spill_count, c.index));
+      end
+      // a B names its write by the index alone, so no two writes in flight share one
+      foreach (b_pending[i]) begin
+        if (b_pending[i].index == c.index)
+          fail($sformatf("index %0d of spill %0d in flight twice", c.index, spill_count));
+      end
+      foreach (w_queue[i]) begin
+        if (w_queue[i].index == c.index)
+          fail($sformatf("index %0d of spill %0d in flight twice", c.index, spill_count));
+      end
+      if (w_capture && w_capture_command.index == c.index) begin
+        fail($sformatf("index %0d of spill %0d in flight twice", c.index, spill_count));
       end
       spill_count++;
       writes_out++;
@@ -424,7 +515,7 @@ module tb_edg_trace_logger;
       end
       read_count++;
       reads_out++;
-      r_pending.push_back('{cycle + 2 + $urandom_range(r_max), c.line, c.index});
+      r_pending.push_back('{cycle + 2 + $urandom_range(r_max), c.line, c.index, 1'b0});
     end else begin
       fail($sformatf("log command opcode %0d", header.opcode));
     end
@@ -479,6 +570,19 @@ module tb_edg_trace_logger;
              ));
       end
     end
+    if (failed_read != failed_read_due) begin
+      fail($sformatf("failed read event %0d, expected %0d", failed_read, failed_read_due));
+    end
+
+    // the damage follows the failed B by a few cycles and is never ahead of the model
+    if (state.damaged != counters.damage.valid) fail("damaged flag differs from TRACE_DAMAGED");
+    if (!command.start && counters.damage.valid &&
+        (!damage_valid || longint'(counters.damage.line) < damage_line)) begin
+      fail(
+          $sformatf(
+          "damage at line %0d, model %0d valid %0d", counters.damage.line, damage_line, damage_valid
+          ));
+    end
     if (model != null && model.limit != 0 && !command.clear) begin
       if (counters.records > model.limit) fail("records over the limit");
       if (state.limit != (counters.records == model.limit)) begin
@@ -530,6 +634,8 @@ module tb_edg_trace_logger;
     wdata_read     = '0;
     rdata          = '0;
     write_done     = 1'b0;
+    write_index    = '0;
+    write_resp     = '0;
     replay_command = '0;
     pop            = 1'b0;
     done           = 1'b0;
@@ -554,6 +660,19 @@ module tb_edg_trace_logger;
     w_queue.delete();
     b_pending.delete();
     r_pending.delete();
+    write_fail_line.delete();
+    read_fail_line.delete();
+    read_data.delete();
+    read_marked.delete();
+    hold_write_line     = -1;
+    failed_read_sent    = 1'b0;
+    failed_read_due     = 1'b0;
+    damage_valid        = 1'b0;
+    damage_line         = 0;
+    failed_writes       = 0;
+    failed_reads        = 0;
+    marked_lines        = 0;
+    first_flagged       = -1;
     w_capture           = 1'b0;
     writes_out          = 0;
     reads_out           = 0;
@@ -587,6 +706,8 @@ module tb_edg_trace_logger;
     b_max            = b;
     r_max            = r;
     pop_percent      = pops;
+    b_fail_percent   = 0;
+    r_fail_percent   = 0;
   endtask
 
   task automatic start_case(string name);
@@ -658,8 +779,23 @@ module tb_edg_trace_logger;
     model.check(lines, counters.records, counters.dropped, counters.spilled);
     foreach (model.errors[i]) fail(model.errors[i]);
     if (state.dropped != (counters.dropped != 0)) fail("dropped flag differs from TRACE_DROPPED");
+    check_damage("after the flush");
     $display("  %0d lines, %0d commit records, %0d lost in %0d gaps, %0d pads", spill_count,
              model.records_seen, model.lost_seen, model.gaps_seen, model.pads_seen);
+  endtask
+
+  task automatic check_damage(string when);
+    if (counters.damage.valid != damage_valid ||
+        (damage_valid && longint'(counters.damage.line) != damage_line)) begin
+      fail($sformatf(
+           "%s: damage valid %0d line %0d, expected %0d line %0d",
+           when,
+           counters.damage.valid,
+           counters.damage.line,
+           damage_valid,
+           damage_line
+           ));
+    end
   endtask
 
   // one whole capture with the traffic set by the caller
@@ -989,7 +1125,7 @@ module tb_edg_trace_logger;
     idle(700);
     reset_dut(2);
     tick();
-    if (request || hold || state != trace_channel_state_t'(5'b00010) || counters != '0 ||
+    if (request || hold || state != trace_channel_state_t'(6'b000100) || counters != '0 ||
         replay_line.valid) begin
       fail($sformatf("after reset: request %0d hold %0d state %b", request, hold, state));
     end
@@ -1013,9 +1149,131 @@ module tb_edg_trace_logger;
     trace_base  = 12'($urandom_range(4094, 3000));
     set_traffic($urandom_range(100, 10), $urandom_range(100, 5), $urandom_range(100, 10),
                 $urandom_range(60, 1), $urandom_range(60, 1), $urandom_range(100, 10));
+    b_fail_percent = $urandom_range(1) ? 0 : $urandom_range(4);
+    r_fail_percent = $urandom_range(1) ? 0 : $urandom_range(4);
     capture(best_effort, $urandom_range(1) ? 0 : $urandom_range(2000, 1), $urandom_range(80),
             $urandom_range(4000, 10), 1'($urandom()));
     replay(spill_count);
+    end_case();
+  endtask
+
+  // failed log beats
+
+  task automatic case_failed_reads();
+    int unsigned lines;
+    line_bits_t  starts;
+    start_case("failed log reads: padding, start records, OKAY with poison");
+    set_traffic(60, 50, 80, 10, 30, 40);
+    capture(1'b0, 0, RING_LINES / 2, 600, 1'b0);
+    lines = spill_count;
+    for (int i = 0; i < 4; i++) begin
+      starts[128*i+:128] = make_record(KIND_START, 3'd4, 0, 0, 0, 0, 24'($urandom), 48'($urandom));
+    end
+    memory[base_line+36'(lines)]   = '0;
+    memory[base_line+36'(lines+1)] = starts;
+
+    // a line of padding, one of start records, a poisoned line ahead of a later failure, and
+    // three failures close together whose data comes back out of order
+    for (int round = 0; round < 4; round++) begin
+      longint first;
+      read_fail_line.delete();
+      case (round)
+        0: read_fail_line[lines] = FAIL_DECERR;
+        1: read_fail_line[lines+1] = FAIL_SLVERR;
+        2: begin
+          read_fail_line[2]       = FAIL_POISON;
+          read_fail_line[lines+2] = FAIL_SLVERR;
+        end
+        default: begin
+          read_fail_line[5] = FAIL_SLVERR;
+          read_fail_line[6] = FAIL_POISON;
+          read_fail_line[7] = FAIL_DECERR;
+        end
+      endcase
+      first = (round == 0) ? lines : (round == 1) ? lines + 1 : (round == 2) ? 2 : 5;
+      marked_lines = 0;
+      replay(lines + 3);
+      if (present_count != lines + 3 || first_flagged != first || marked_lines == 0) begin
+        fail($sformatf(
+             "round %0d: %0d lines presented, first marked %0d, expected %0d",
+             round,
+             present_count,
+             first_flagged,
+             first
+             ));
+      end
+    end
+    end_case();
+  endtask
+
+  task automatic case_failed_writes();
+    start_case("failed spill writes, the damaged line replayed, the damage kept over an arm");
+    set_traffic(70, 50, 80, 20, 20, 50);
+    write_fail_line[9]  = FAIL_SLVERR;
+    write_fail_line[4]  = FAIL_DECERR;
+    write_fail_line[17] = FAIL_SLVERR;
+    capture(1'b0, 0, RING_LINES / 2, 1500, 1'b0);
+    if (failed_writes != 3 || damage_line != 4) fail("failed spill writes not made");
+    replay(spill_count);
+    if (marked_lines != 1)
+      fail($sformatf("%0d lines marked, only the damaged one expected", marked_lines));
+
+    // an arm that ends before its start leaves the stored log and its damage as they were
+    arm(1'b0, 0, RING_LINES / 2);
+    tick();
+    idle(20);
+    check_damage("after an arm without a start");
+    if (!state.damaged) fail("damaged flag cleared by an arm");
+
+    // the next start clears it, and a clean capture leaves none
+    write_fail_line.delete();
+    arm(1'b0, 0, RING_LINES / 2);
+    idle(2);
+    start(3'd1);
+    tick();
+    tick();
+    check_damage("after the start");
+    if (state.damaged) fail("damaged flag kept over a start");
+    idle(200);
+    stop(3'd3);
+    tick();
+    wait_flushed();
+    check_capture();
+    end_case();
+  endtask
+
+  task automatic case_write_held();
+    int n;
+    start_case("a failed spill write held past half the index space");
+    set_traffic(100, 100, 100, 2, 2, 50);
+    hold_write_line       = 5;
+    write_fail_line[5]    = FAIL_SLVERR;
+    write_fail_line[4100] = FAIL_DECERR;
+    arm(1'b0, 0, RING_LINES / 2);
+    idle(1);
+    start(3'd1);
+    tick();
+    n = 0;
+    while (spill_count < 4096 && n < 40000) begin
+      tick();
+      n++;
+    end
+    idle(300);
+    $display("  %0d lines spilled with the B of line 5 held", spill_count);
+    foreach (b_pending[i]) b_pending[i].held = 1'b0;
+    hold_write_line = -1;
+    n = 0;
+    while (spill_count < 4200 && n < 5000) begin
+      tick();
+      n++;
+    end
+    stop(3'd3);
+    tick();
+    wait_flushed();
+    check_capture();
+    if (spill_count < 4200 || damage_line != 5) begin
+      fail($sformatf("%0d lines, damage model at line %0d", spill_count, damage_line));
+    end
     end_case();
   endtask
 
@@ -1047,6 +1305,9 @@ module tb_edg_trace_logger;
     case_all_users();
     case_reset_mid_capture();
     case_time_wrap();
+    case_failed_reads();
+    case_failed_writes();
+    case_write_held();
     for (int round = 0; round < 6; round++) case_random(round);
     report();
   end

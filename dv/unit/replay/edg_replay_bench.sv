@@ -210,6 +210,7 @@ module edg_replay_bench
     log_line.valid = log_running && !command.start && (line_wait == 0) &&
         (line_index < log.line_count());
     log_line.data = log_line.valid ? log.line_bits(line_index) : {16{$urandom}};
+    log_line.failed = log_line.valid ? log.line_marked(line_index) : 1'($urandom);
 
     // arrivals and heads
     for (int h = 0; h < HOSTS; h++) begin
@@ -490,6 +491,7 @@ module edg_replay_bench
     else if (model.outcome_cause == CAUSE_TIMEOUT) name = "timeout";
     else if (model.outcome_cause == CAUSE_GAP) name = "gap";
     else if (model.outcome_cause == CAUSE_HOST) name = "host";
+    else if (model.outcome_cause == CAUSE_LOG_ERROR) name = "log error";
     if (!outcomes.exists(name)) outcomes[name] = 0;
     outcomes[name]++;
   endfunction
@@ -741,6 +743,80 @@ module edg_replay_bench
     run_replay(80, 0);
   endtask
 
+  // a marked line after some commits, holding records of the given type
+  function automatic int build_marked_log(int leading, int after, int kind, bit stop_first = 0,
+                                          int empty_lines = 0);
+    int line;
+    log = new(CHANNEL, K, HOSTS);
+    log.add_start();
+    for (int i = 0; i < leading; i++) begin
+      if (chance(10)) log.add_skip();
+      log.add_random_commit($urandom_range(HOSTS - 1));
+    end
+    if (stop_first) log.add_stop();
+    log.pad_line();
+    repeat (empty_lines * LINE_RECORDS) log.add_skip();
+    line = log.add_marked_line(kind);
+    for (int i = 0; i < after; i++) log.add_random_commit($urandom_range(HOSTS - 1));
+    log.add_stop();
+    log.add_stale_lines(2);
+    return line;
+  endfunction
+
+  task automatic marked_line(string name, int kind);
+    int line;
+    int leading = $urandom_range(30, 3);
+    default_knobs();
+    line = build_marked_log(leading, 20, kind);
+    load_streams(line * LINE_RECORDS);
+    run_replay(leading + 40, 0);
+    expect_divergence(name, CAUSE_LOG_ERROR, line);
+    if (model.outcome_grants != leading) begin
+      fail($sformatf(
+           "%s: %0d records granted before the marked line, expected %0d",
+           name,
+           model.outcome_grants,
+           leading
+           ));
+    end
+  endtask
+
+  // whole lines of padding and start records ahead of the marked line are popped while the
+  // records before them wait for slow hosts, and still count toward its region line
+  task automatic marked_after_empty_lines();
+    int line;
+    int leading = $urandom_range(12, 6);
+    default_knobs();
+    arrive_percent = 3;
+    line_delay_percent = 0;
+    line = build_marked_log(leading, 10, KIND_PAD, 0, 3);
+    load_streams(line * LINE_RECORDS);
+    run_replay(leading + 20, 0);
+    expect_divergence("marked line after empty lines", CAUSE_LOG_ERROR, line);
+  endtask
+
+  // the first line of the log, with its start record, fails
+  task automatic marked_first_line();
+    default_knobs();
+    build_log(20, HOSTS_RANDOM, 10, 1);
+    log.marked[0] = 1;
+    load_streams(0);
+    run_replay(20, 0);
+    expect_divergence("marked first line", CAUSE_LOG_ERROR, 0);
+  endtask
+
+  // the length runs out, or a stop comes, before the marked line
+  task automatic done_before_marked(bit by_stop);
+    int leading = $urandom_range(30, 3);
+    default_knobs();
+    arrive_percent = 100;
+    void'(build_marked_log(leading, 20, KIND_COMMIT, by_stop));
+    load_streams();
+    run_replay(by_stop ? leading + 40 : leading, 0);
+    expect_done(by_stop ? "stop before a marked line" : "length ends before a marked line",
+                leading);
+  endtask
+
   // random mix of everything, with the model deciding the outcome
   task automatic soak();
     int commits = $urandom_range(60, 1);
@@ -753,6 +829,7 @@ module edg_replay_bench
     allow_percent = $urandom_range(100, 20);
     build_log(commits, host_pattern_e'($urandom_range(3)), $urandom_range(40), with_stop,
               $urandom_range(HOSTS - 1), $urandom_range(HOSTS - 1));
+    if (chance(15)) log.marked[$urandom_range(log.line_count()-1)] = 1;
     load_streams();
     case ($urandom_range(
         9
@@ -833,13 +910,21 @@ module edg_replay_bench
     matching_run("start after an abort", 50, HOSTS_RUNS, 0, 1);
     reset_replay();
     matching_run("start after a reset", 50, HOSTS_RANDOM, 0, 1);
+    marked_line("marked line of padding", KIND_PAD);
+    marked_line("marked line of start records", KIND_START);
+    marked_line("marked line of commit records", KIND_COMMIT);
+    marked_first_line();
+    marked_after_empty_lines();
+    done_before_marked(0);
+    done_before_marked(1);
+    matching_run("start after a marked line", 50, HOSTS_RUNS, 0, 1);
     repeat (SOAK_REPLAYS) soak();
     matching_run("start after the soak", 100, HOSTS_RUNS, 0, 1);
 
     foreach (model.failures[i]) fail(model.failures[i]);
     foreach (outcomes[name])
     $display("channel %0d: %0d replays ended with %s", CHANNEL, outcomes[name], name);
-    if (outcomes.size() != 6) fail("some outcome of a replay was never reached");
+    if (outcomes.size() != 7) fail("some outcome of a replay was never reached");
     $display("channel %0d of %0d, %0d hosts: %0d model checks, %0d failures", CHANNEL,
              NUM_CHANNELS, NUM_HOSTS, model.checks, bench_failures);
     failures = bench_failures;

@@ -11,12 +11,15 @@ package edg_replay_model_pkg;
   localparam int KIND_START = 3;
   localparam int KIND_STOP = 4;
   localparam int KIND_DIVERGE = 5;
+  // the step that stands for a marked log line, never a record type
+  localparam int KIND_MARKED = 8;
 
   // divergence causes
   localparam int CAUSE_MISMATCH = 0;
   localparam int CAUSE_TIMEOUT = 1;
   localparam int CAUSE_GAP = 2;
   localparam int CAUSE_HOST = 3;
+  localparam int CAUSE_LOG_ERROR = 4;
   localparam int CAUSE_NONE = -1;
 
   // a divergence is reported this many cycles after the first cycle its condition holds
@@ -80,21 +83,26 @@ package edg_replay_model_pkg;
     return bits;
   endfunction
 
+  // divergence record of the replay section; for a marked line r.line is its region line
   function automatic logic [127:0] pack_divergence(int cause, int channel, log_record_t r,
                                                    bit observed_valid, int observed_opcode,
                                                    longint unsigned observed_pool_line);
     logic [127:0] bits = '0;
-    bits[2:0]   = 3'(KIND_DIVERGE);
-    bits[4:3]   = 2'(cause);
-    bits[6:5]   = 2'(channel);
+    bits[2:0] = 3'(KIND_DIVERGE);
+    bits[5:3] = 3'(cause);
+    bits[7:6] = 2'(channel);
+    if (cause == CAUSE_LOG_ERROR) begin
+      bits[83:48] = 36'(r.line);
+      return bits;
+    end
     bits[47:24] = 24'(r.seq);
     if (cause != CAUSE_GAP) begin
-      bits[9:7]   = 3'(r.host);
-      bits[12:10] = 3'(r.opcode);
+      bits[10:8]  = 3'(r.host);
+      bits[13:11] = 3'(r.opcode);
       bits[83:48] = 36'(r.line);
       if (observed_valid) begin
-        bits[15:13]  = 3'(observed_opcode);
-        bits[16]     = 1'b1;
+        bits[16:14]  = 3'(observed_opcode);
+        bits[17]     = 1'b1;
         bits[119:84] = 36'(observed_pool_line);
       end
     end
@@ -111,6 +119,7 @@ package edg_replay_model_pkg;
     int k;
     int hosts;
     log_record_t records[$];
+    bit marked[int];
     int unsigned next_seq;
     longint unsigned stamp;
 
@@ -214,6 +223,24 @@ package edg_replay_model_pkg;
       end
     endfunction
 
+    // a line whose log read failed, with records of a given type in it
+    function int add_marked_line(int kind);
+      int line;
+      pad_line();
+      line = records.size() / LINE_RECORDS;
+      for (int r = 0; r < LINE_RECORDS; r++) begin
+        if (kind == KIND_COMMIT) add_random_commit($urandom_range(hosts - 1));
+        else if (kind == KIND_START) add_start();
+        else records.push_back(blank(KIND_PAD));
+      end
+      marked[line] = 1;
+      return line;
+    endfunction
+
+    function bit line_marked(int index);
+      return marked.exists(index);
+    endfunction
+
     function int line_count();
       return (records.size() + LINE_RECORDS - 1) / LINE_RECORDS;
     endfunction
@@ -281,7 +308,8 @@ package edg_replay_model_pkg;
     string failures[$];
     int checks;
 
-    // the log and the records that replay steps through
+    // the log and the records that replay steps through; a marked line is one step of its own,
+    // kept as -1 - line, and nothing after it is ever reached
     log_record_t records[$];
     int kept[$];
     int length;
@@ -335,8 +363,16 @@ package edg_replay_model_pkg;
     function void load(replay_log log);
       records = log.records;
       kept.delete();
-      foreach (records[i]) begin
-        if (records[i].kind != KIND_PAD && records[i].kind != KIND_START) kept.push_back(i);
+      for (int line = 0; line < log.line_count(); line++) begin
+        if (log.line_marked(line)) begin
+          kept.push_back(-1 - line);
+          break;
+        end
+        for (
+            int i = line * LINE_RECORDS; i < (line + 1) * LINE_RECORDS && i < records.size(); i++
+        ) begin
+          if (records[i].kind != KIND_PAD && records[i].kind != KIND_START) kept.push_back(i);
+        end
       end
     endfunction
 
@@ -344,13 +380,28 @@ package edg_replay_model_pkg;
       return position < kept.size();
     endfunction
 
+    function int line_of_step(int step);
+      return (step < 0) ? -1 - step : step / LINE_RECORDS;
+    endfunction
+
     function log_record_t current();
-      return records[kept[position]];
+      log_record_t r;
+      if (kept[position] >= 0) return records[kept[position]];
+      r = records[0];
+      r.kind = KIND_MARKED;
+      r.cause = 0;
+      r.host = 0;
+      r.opcode = 0;
+      r.tag = 0;
+      r.line = line_of_step(kept[position]);
+      r.seq = 0;
+      r.stamp = 0;
+      return r;
     endfunction
 
     // latest cycle the current record is at the gate, -1 while its line has not come
     function int reach_cycle();
-      int line = kept[position] / LINE_RECORDS;
+      int line = line_of_step(kept[position]);
       int reach = last_grant_cycle + 1;
       if (!popped_cycle.exists(line)) return -1;
       if (popped_cycle[line] + REACH_AFTER_POP > reach)
@@ -372,6 +423,13 @@ package edg_replay_model_pkg;
       if (r.kind == KIND_STOP) begin
         done_due = 1;
         done_latest = -1;
+      end else if (r.kind == KIND_MARKED) begin
+        divergence_due = 1;
+        divergence_exact = 0;
+        divergence_cycle = -1;
+        divergence_cause = CAUSE_LOG_ERROR;
+        divergence_record = int'(r.line);
+        divergence_bits = pack_divergence(CAUSE_LOG_ERROR, channel, r, 0, 0, 0);
       end else if (r.kind != KIND_COMMIT) begin
         divergence_due = 1;
         divergence_exact = 0;

@@ -83,6 +83,15 @@ package edg_trace_control_model_pkg;
       for (int index = 0; index < HISTORY; index++) time_history[index] = '0;
     endfunction
 
+    // damage is kept by the channels, so the status shows their current flags
+    function trace_status_t expected_status();
+      trace_status_t value;
+      value = status;
+      value.damaged = 1'b0;
+      for (int c = 0; c < num_channels; c++) value.damaged = value.damaged || log_state[c].damaged;
+      return value;
+    endfunction
+
     function bit arm_allowed();
       return (base != 0) && (reserve != 0) && (phase == PHASE_IDLE) && !replay_active;
     endfunction

@@ -130,6 +130,8 @@ module tb_edg_trace_control
   bit force_limit[NUM_CHANNELS];
   bit force_region[NUM_CHANNELS];
   bit force_dropped[NUM_CHANNELS];
+  bit force_damaged[NUM_CHANNELS];
+  int damage_percent;
   bit channel_idle[NUM_CHANNELS];
   int random_stop_percent;
 
@@ -167,6 +169,7 @@ module tb_edg_trace_control
   int covered_multi_diverge;
   int covered_window_wrap;
   int covered_lost;
+  int covered_damaged_arm;
 
   // time base
   always @(posedge clk or negedge rst_n) begin
@@ -193,8 +196,8 @@ module tb_edg_trace_control
       fail($sformatf(
            "channel command %p, expected %p", trace_channel_command, capture.channel_command));
     end
-    if (trace_regs_status !== capture.status) begin
-      fail($sformatf("trace status %p, expected %p", trace_regs_status, capture.status));
+    if (trace_regs_status !== capture.expected_status()) begin
+      fail($sformatf("trace status %p, expected %p", trace_regs_status, capture.expected_status()));
     end
     if (trace_regs_stopped !== capture.stopped_pulse) begin
       fail($sformatf("stopped pulse %0b, expected %0b", trace_regs_stopped, capture.stopped_pulse));
@@ -287,6 +290,7 @@ module tb_edg_trace_control
     if (replay.diverged_pulse && replay.diverging > 1) covered_multi_diverge++;
     if (replay.aborted) covered_replay_abort++;
     if (trace_regs_status.lost && !capture.status.lost) covered_lost++;
+    if (capture.took_arm && trace_regs_status.damaged) covered_damaged_arm++;
   endtask
 
   // environment for the next cycle
@@ -361,13 +365,25 @@ module tb_edg_trace_control
     trace_channel_state_t next_state[NUM_CHANNELS];
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       next_state[c] = log_trace_state[c];
+      // a channel keeps its damage over an arm and clears it at the start of a capture
       if (trace_channel_command.clear) begin
         next_state[c] = '0;
+        next_state[c].damaged = log_trace_state[c].damaged;
         flush_due[c] = -1;
         force_limit[c] = 1'b0;
         force_region[c] = 1'b0;
         force_dropped[c] = 1'b0;
       end
+      if (trace_channel_command.start) begin
+        next_state[c].damaged = 1'b0;
+      end else if (force_damaged[c] ||
+                   ((trace_channel_command.capturing || flush_due[c] >= 0) &&
+                    $urandom_range(
+              9999
+          ) < damage_percent)) begin
+        next_state[c].damaged = 1'b1;
+      end
+      force_damaged[c] = 1'b0;
       if (trace_channel_command.stop) begin
         flush_due[c] = cycle + 1 + $urandom_range(flush_delay_max);
       end
@@ -402,6 +418,9 @@ module tb_edg_trace_control
         next_state[c].divergence = {$urandom, $urandom, $urandom, $urandom};
         next_state[c].divergence.kind = RECORD_DIVERGE;
         next_state[c].divergence.channel = CHANNEL_ID_W'(c);
+        next_state[c].divergence.cause = divergence_cause_e'($urandom_range(DIVERGE_LOG_ERROR));
+        next_state[c].divergence.reserved_low = '0;
+        next_state[c].divergence.reserved_high = '0;
         force_diverge[c] = 1'b0;
       end else if (replay_channel_command.start) begin
         next_state[c].done = 1'b0;
@@ -414,6 +433,9 @@ module tb_edg_trace_control
           next_state[c].divergence = {$urandom, $urandom, $urandom, $urandom};
           next_state[c].divergence.kind = RECORD_DIVERGE;
           next_state[c].divergence.channel = CHANNEL_ID_W'(c);
+          next_state[c].divergence.cause = divergence_cause_e'($urandom_range(DIVERGE_LOG_ERROR));
+          next_state[c].divergence.reserved_low = '0;
+          next_state[c].divergence.reserved_high = '0;
           done_due[c] = -1;
         end else if (done_due[c] >= 0 && cycle + 1 >= done_due[c] && diverge_due[c] < 0) begin
           next_state[c].done = 1'b1;
@@ -535,6 +557,7 @@ module tb_edg_trace_control
     flush_delay_max = 20;
     flush_hold = 1'b0;
     random_stop_percent = 0;
+    damage_percent = 0;
     done_delay_max = 30;
     diverge_percent = 0;
     extent_replay_busy = 1'b0;
@@ -1086,6 +1109,39 @@ module tb_edg_trace_control
     stop_and_flush("lost cleared");
   endtask
 
+  task automatic test_damaged();
+    trace_config_t config_value;
+    $display("damaged status over arms and starts");
+    start_immediate("damage");
+    force_damaged[CHANNEL_LAST] = 1'b1;
+    step(2);
+    if (!trace_regs_status.damaged) fail("damaged not set by a channel");
+    stop_and_flush("damage");
+    if (!trace_regs_status.damaged) fail("damaged cleared by the flush");
+
+    // an arm ended before its start leaves the damage and clears the rest
+    config_value = no_trigger();
+    config_value.host_trigger = 1'b1;
+    config_value.host_mask = '0;
+    set_config(config_value);
+    arm();
+    step();
+    if (!trace_regs_status.armed || trace_regs_status.stopped || !trace_regs_status.damaged) begin
+      fail($sformatf("status after an arm: %p", trace_regs_status));
+    end
+    stop();
+    step();
+    if (!trace_regs_status.stopped || !trace_regs_status.damaged) begin
+      fail($sformatf("status after an arm ended: %p", trace_regs_status));
+    end
+
+    // the next start clears it
+    start_immediate("damage cleared");
+    if (trace_regs_status.damaged) fail("damaged kept over a start");
+    stop_and_flush("damage cleared");
+    if (trace_regs_status.damaged) fail("damaged without a failed spill write");
+  endtask
+
   task automatic test_replay();
     int host;
     $display("replay control");
@@ -1209,6 +1265,7 @@ module tb_edg_trace_control
     $display("random, %0d cycles", cycles);
     request_percent = 1;
     random_stop_percent = 20;
+    damage_percent = 10;
     diverge_percent = 30;
     done_delay_max = 200;
     for (int step_count = 0; step_count < cycles; step_count += 2) begin
@@ -1253,6 +1310,7 @@ module tb_edg_trace_control
     end
     request_percent = 0;
     random_stop_percent = 0;
+    damage_percent = 0;
     diverge_percent = 0;
     done_delay_max = 30;
     regs_trace_base = 12'hE00;
@@ -1287,6 +1345,7 @@ module tb_edg_trace_control
     covered_multi_diverge = 0;
     covered_window_wrap = 0;
     covered_lost = 0;
+    covered_damaged_arm = 0;
     for (int cause = 0; cause < 5; cause++) begin
       covered_start[cause] = 0;
       covered_stop[cause]  = 0;
@@ -1299,7 +1358,10 @@ module tb_edg_trace_control
     request_replay_abort = 1'b0;
     time_load = 1'b0;
     time_load_value = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) force_diverge[c] = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      force_diverge[c] = 1'b0;
+      force_damaged[c] = 1'b0;
+    end
     set_defaults();
     regs_trace_config = '0;
     rst_n = 1'b0;
@@ -1315,6 +1377,7 @@ module tb_edg_trace_control
     test_window();
     test_stop_edges();
     test_flush_and_lost();
+    test_damaged();
     test_replay();
     test_reset();
     test_random(RANDOM_CYCLES);
@@ -1337,7 +1400,8 @@ module tb_edg_trace_control
     if (covered_simultaneous == 0 || covered_arm_end == 0 || covered_refused_arm == 0 ||
         covered_replay_refused == 0 || covered_replay_done == 0 || covered_replay_diverged == 0 ||
         (NUM_CHANNELS > 1 && covered_multi_diverge == 0) || covered_replay_abort == 0 ||
-        covered_window_wrap == 0 || covered_lost == 0 || triggers_dropped_by_arm == 0) begin
+        covered_window_wrap == 0 || covered_lost == 0 || triggers_dropped_by_arm == 0 ||
+        covered_damaged_arm == 0) begin
       fail("a case was not reached");
     end
 
