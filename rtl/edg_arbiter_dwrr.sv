@@ -112,6 +112,19 @@ module edg_arbiter_dwrr
     assign turn_pointer_next = weighted_grant;
   end
 
+  // a holder whose deficit is cleared loses the rest of its turn, or it could start a fresh
+  // turn in place again and again while first-class grants keep the pointer still
+  logic                  holder_cleared;
+  logic [REQUESTERS-1:0] holder_passed;
+
+  assign holder_cleared = turn_active_q && ((turn_pointer_q & ~present_i) != '0);
+
+  if (REQUESTERS > 1) begin : g_pass
+    assign holder_passed = {turn_pointer_q[REQUESTERS-2:0], turn_pointer_q[REQUESTERS-1]};
+  end else begin : g_stay
+    assign holder_passed = turn_pointer_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_pointer_q <= REQUESTERS'(1);
@@ -119,6 +132,9 @@ module edg_arbiter_dwrr
     end else if (advance_i && weighted_valid) begin
       turn_pointer_q <= turn_pointer_next;
       turn_active_q  <= !turn_last;
+    end else if (holder_cleared) begin
+      turn_pointer_q <= holder_passed;
+      turn_active_q  <= 1'b0;
     end
   end
 

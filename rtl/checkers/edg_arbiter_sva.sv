@@ -48,7 +48,13 @@ module edg_arbiter_sva
     input logic [1:0] bucket_fill[BUCKETS],
     input logic prior_raise,
     input logic [1:0] prior_drop,
-    input logic [TRACKER_COUNT_W-1:0] prior_count
+    input logic [TRACKER_COUNT_W-1:0] prior_count,
+    input logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] regs_arbiter_weight_i,
+    input logic [WEIGHT_W-1:0] regs_arbiter_log_weight_i,
+    input logic [NUM_HOSTS:0][WEIGHT_W:0] deficit,
+    input logic [NUM_HOSTS-1:0] head_ok,
+    input logic [NUM_HOSTS-1:0] capture_ok,
+    input logic inflight_room
 );
 
   localparam int unsigned REQUESTERS = NUM_HOSTS + 1;
@@ -401,6 +407,112 @@ module edg_arbiter_sva
   a_prior_no_overflow :
   assert property (prior_raise |-> 32'(prior_count) < TRACKERS);
 
+  // second-class wait, bounded by the quanta of the other weighted requesters
+  localparam int unsigned BOUND_W = WEIGHT_W + 5;
+
+  typedef logic [BOUND_W-1:0] bound_t;
+
+  function automatic bound_t quanta(input logic [WEIGHT_W-1:0] weight);
+    return (weight == '0) ? '0 : (bound_t'(weight) << 1) - 1'b1;
+  endfunction
+
+  logic [REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight;
+  logic [REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight_q;
+  logic                                weights_changed;
+  logic                                deficits_capped;
+  logic                                weights_settled_q;
+
+  assign requester_weight[NUM_HOSTS-1:0] = regs_arbiter_weight_i;
+  assign requester_weight[NUM_HOSTS]     = regs_arbiter_log_weight_i;
+  assign weights_changed                 = (requester_weight != requester_weight_q);
+
+  // A deficit banked under a larger weight can outlast a COMMIT that lowers it, so the checks
+  // wait until every deficit is within two quanta of the weights in force.
+  always_comb begin
+    deficits_capped = 1'b1;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if ((deficit[r] != '0) && (bound_t'(deficit[r]) + 1'b1 > quanta(requester_weight[r]))) begin
+        deficits_capped = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requester_weight_q <= '0;
+      weights_settled_q  <= 1'b0;
+    end else begin
+      requester_weight_q <= requester_weight;
+      if (weights_changed) begin
+        weights_settled_q <= 1'b0;
+      end else if (deficits_capped) begin
+        weights_settled_q <= 1'b1;
+      end
+    end
+  end
+
+  a_deficit_capped :
+  assert property (weights_settled_q && !weights_changed |-> deficits_capped);
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_second_wait
+    bound_t second_bound;
+    bound_t second_wait_q;
+    logic   second_waiting;
+    logic   second_checked_q;
+
+    always_comb begin
+      second_bound = '0;
+      for (int unsigned q = 0; q < REQUESTERS; q++) begin
+        if (q != r) second_bound = second_bound + quanta(requester_weight[q]);
+      end
+    end
+
+    assign second_waiting = pick_candidate[r] && !first_class_q[r] && (requester_weight[r] != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_wait_q    <= '0;
+        second_checked_q <= 1'b0;
+      end else if (!second_waiting || granted[r] || weights_changed) begin
+        second_wait_q    <= '0;
+        second_checked_q <= weights_settled_q && !weights_changed;
+      end else if (second_granted) begin
+        second_wait_q <= second_wait_q + 1'b1;
+      end
+    end
+
+    a_second_wait_bound :
+    assert property (second_checked_q && !weights_changed |-> second_wait_q <= second_bound);
+
+    c_second_wait_bound :
+    cover property (second_checked_q && granted[r] && (second_wait_q != '0) &&
+                    (second_wait_q == second_bound));
+  end
+
+  // replay progress: a named host whose head matches the presented record, and whose other
+  // eligibility terms hold, is granted in the next cycle unless the log requester is
+  logic [NUM_HOSTS-1:0] replay_matched;
+  logic [NUM_HOSTS-1:0] replay_ready;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      replay_matched[h] = replay_arbiter_active_i && gate_match[h] &&
+          ingress_arbiter_head_i[h].valid && (arbiter_ingress_pop_o == '0);
+      replay_ready[h] = head_ok[h] && capture_ok[h] && qos_arbiter_max_ok_i[h] &&
+          hazard_arbiter_ready_i && !log_arbiter_hold_i &&
+          (qos_arbiter_min_ok_i[h] || inflight_room);
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_replay_progress
+    a_replay_matched_granted :
+    assert property (replay_matched[h] && replay_ready[h] ##1 tracker_arbiter_entry_ok_i[h] |->
+                     arbiter_ingress_pop_o[h] || arbiter_log_grant_o);
+
+    c_replay_matched_granted :
+    cover property (replay_matched[h] && replay_ready[h] ##1 arbiter_ingress_pop_o[h]);
+  end
+
   // coverage
   c_back_to_back :
   cover property ((arbiter_ingress_pop_o & pop_q) != '0);
@@ -467,5 +579,11 @@ bind edg_arbiter edg_arbiter_sva #(
     .bucket_fill                      (u_capture.u_inflight.bucket_fill_q),
     .prior_raise                      (u_capture.commit_valid_i),
     .prior_drop                       (u_capture.u_inflight.drop_host_q),
-    .prior_count                      (u_capture.u_inflight.host_count_q)
+    .prior_count                      (u_capture.u_inflight.host_count_q),
+    .regs_arbiter_weight_i            (regs_arbiter_weight_i),
+    .regs_arbiter_log_weight_i        (regs_arbiter_log_weight_i),
+    .deficit                          (u_dwrr.deficit_q),
+    .head_ok                          (head_ok),
+    .capture_ok                       (capture_ok),
+    .inflight_room                    (inflight_room)
 );

@@ -212,7 +212,13 @@ package edg_arbiter_model_pkg;
       for (int r = 0; r < requesters; r++) begin
         bit present = (r == log_id) ? in.log_request : in.head_valid[r];
         bit charged = second && picked == r && in.weight[r] != 0;
-        if (!present && !charged) deficit[r] = 0;
+        if (!present && !charged) begin
+          deficit[r] = 0;
+          if (turn_holder == r) begin
+            turn_holder = NONE;
+            turn_start  = (r + 1) % requesters;
+          end
+        end
       end
 
       // second-class lines in flight after this cycle, compared with the limit for the next
