@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), and a third time for capture and replay before those units were built (DR17 to DR21). The third round was made by reading the plan and the specification only. Every case below held for the plan, and the plan was fixed as stated.
+The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), a third time for capture and replay before those units were built (DR17 to DR21), and a fourth time for failed log beats and the log reserve once capture and replay were built (DR22 to DR25). The last two rounds were made by reading the plan and the specification only. Every case below held for the plan or the specification, and it was fixed as stated, except DR22, whose proposed change was dropped.
 
 .. list-table::
    :header-rows: 1
@@ -142,3 +142,28 @@ The architecture plan was checked against concrete failing cases before design w
      - The start is a cut in arrival time. Exactly the requests that arrive at or after the cut are logged, and on each channel a post-cut head waits until every pre-cut request for the channel has committed. The start record carries the cut time.
      - * trace_triggered_under_load, the logged set against the cut and the order of pre-cut and post-cut commits
        * replay_triggered_cut, each host reissuing its stream from the cut
+   * - DR22
+     - The log reserve is lent to hosts outside capture. Host 0 withholds response credits and holds 108 of 192 entries while hosts 1 to 7 run inside their reserves. An arm takes the reserve back from the shared pool, but the start drain waits only for R and B, not for entries to be freed, so the log takes the entries that hosts 1 to 7 free and they fall to about 7 entries each until host 0 times out. On the small build with RSP_TIMEOUT 0 the flush never gets an entry and capture stays flushing until reset.
+     - isolation breach, hang
+     - The change was dropped. LOG_RESERVE stays in force at all times, and the specification says so where it states what one host may hold.
+     - * trace_reserve_withhold
+       * single_host_rate, whose ceiling counts the entries that one host may hold
+   * - DR23
+     - A log read answered with an error is to end a replay with a divergence of its own cause, but the cause field has two bits and codes 0 to 3 are taken, so a code 4 would read as a mismatch with fields taken from the failed beat. A record of a reserved type in a failed beat would also be reported as a gap first.
+     - requirement missed
+     - The cause is three bits, [5:3] of the divergence record, and cause 4 is a log read error. A marked line presents no record, so it is tested alone, and its divergence record carries only the channel and the region line of the line.
+     - * replay_log_slverr, the whole divergence record against the model
+       * dv/unit/replay testbench
+   * - DR24
+     - A log read answered DECERR with zero data is marked, but the unpack stage takes a line of padding as empty and pops it as it arrives, so the sequencer never reaches it and presents the record after it, which raises a false mismatch on another host. A failed beat whose data decodes as start records is skipped the same way.
+     - requirement missed
+     - The mark is tested where a line enters the unpack stage. A marked line never counts as empty, is never popped ahead of the line before it, and loads as one error record, which the sequencer turns into cause 4 without decoding any field of the line. A read answered OKAY with RUSER 1 is a failed beat too.
+     - * replay_log_decerr, zero data and data of start records
+       * replay_log_poison
+       * dv/unit/logger and dv/unit/replay testbenches
+   * - DR25
+     - Two captures of one set of streams under different timing. The second capture's spill write of line 40 fails, so memory keeps the first capture's line 40. Its read back returns OKAY, the replay grants in the first capture's order and ends done with no divergence. An arm that is stopped before its start would also clear a flag set at the arm and leave the damaged log unmarked.
+     - requirement missed
+     - Each channel keeps the lowest region line whose spill write failed in the latest capture (TRACE_DAMAGED, TRACE_STATUS.damaged), cleared at the start of a capture and not at the arm. A replay's read of that line is marked whatever its response and diverges with cause 4.
+     - * replay_damaged_spill, two captures under two timing seeds and a replay
+       * trace_damaged_kept, an arm stopped before its start, a new start and a reset

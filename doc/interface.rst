@@ -363,9 +363,9 @@ Second-class candidates are served by deficit round robin. The requesters are th
 #. If D[g] is now zero, the turn ends and P moves to g + 1. Otherwise P is set to g and the turn is running.
 #. If no second-class candidate has a non-zero weight, the candidates with weight 0 are served round robin, one grant each, starting one past the last such grant.
 
-A turn whose holder is not a candidate when another requester is granted ends there, and the holder keeps its deficit. A requester's deficit is cleared in every cycle in which its queue has no head. The cap of two quanta keeps a requester that is cut short again and again from banking a long burst.
+A turn whose holder is not a candidate when another requester is granted ends there, and the holder keeps its deficit. A requester's deficit is cleared in every cycle in which it has no head (the log requester, no request), and a turn that it holds then ends with P moved to the next requester, so that first-class grants in between cannot let it start a fresh turn in place again and again. The cap of two quanta keeps a requester that is cut short again and again from banking a long burst.
 
-While a second-class requester h with a non-zero weight is a candidate in every cycle, the channel makes at most the sum over the other weighted requesters r of (2 x W[r] - 1) second-class grants to others before it grants h. First-class grants come in addition, bounded by the min rates.
+While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) second-class grants to others before it grants h. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS first-class grants to others.
 
 The in-flight count of channel c holds its second-class grants from the pick until the second cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and is set near the unloaded bandwidth-delay product of a channel.
 
@@ -376,7 +376,7 @@ Each channel has TRACKERS entries. Every host has a reserve and a cap (TRACKER r
 
 * the host may take an entry only when used[h] < reserve[h], or when used[h] < cap[h] and borrowed < shared.
 
-The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The reset reserve is TRACKERS / (2 x NUM_HOSTS) and the reset cap is TRACKERS. Software keeps the sum of the host reserves and LOG_RESERVE within TRACKERS.
+The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The reset reserve is TRACKERS / (2 x NUM_HOSTS) and the reset cap is TRACKERS. Software keeps the sum of the host reserves and LOG_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves and LOG_RESERVE, or its cap if that is lower.
 
 Weighted share
 --------------
@@ -613,7 +613,7 @@ The in-flight test may report a line as in flight when it is not, which only del
 Ring and spill
 --------------
 
-Each channel packs its records into a ring of LOG_RECORDS / 4 lines. A line is written into the ring when its four records are complete, or padded with type 0 records at the stop. The ring spills whole lines, oldest first, to the channel's part of the trace region through the log requester, a ninth requester of the channel arbiter with its own weight (LOG_WEIGHT) and tracker reserve (LOG_RESERVE). The n-th line of a capture (n = 0, 1, ...) is written to channel line (TRACE_BASE << (24 - k)) + n of its channel, so every channel has the same region size, (4096 - TRACE_BASE) x 2^(24 - k) lines, and every capture starts again at the first line of the region. Spill writes are WR commands with every strobe set and WUSER 0. A spill write or log read answered with an error is handled as described under Failed log beats. Spill writes and log reads are not part of the compared command sequence and are not counted in GRANTS, and a command to the trace region never waits on a host command.
+Each channel packs its records into a ring of LOG_RECORDS / 4 lines. A line is written into the ring when its four records are complete, or padded with type 0 records at the stop. The ring spills whole lines, oldest first, to the channel's part of the trace region through the log requester, a ninth requester of the channel arbiter with its own weight (LOG_WEIGHT) and tracker reserve (LOG_RESERVE). The n-th line of a capture (n = 0, 1, ...) is written to channel line (TRACE_BASE << (24 - k)) + n of its channel, so every channel has the same region size, (4096 - TRACE_BASE) x 2^(24 - k) lines, and every capture starts again at the first line of the region. Spill writes are WR commands with every strobe set and WUSER 0. A spill write to a region line n that is a multiple of 2048 is not requested while a spill write of the same channel to a region line from n - 4096 to n - 2049 still waits for its B, so that each B names its region line exactly. A spill write or log read answered with an error is handled as described under Failed log beats. Spill writes and log reads are not part of the compared command sequence and are not counted in GRANTS, and a command to the trace region never waits on a host command.
 
 The log requester takes a tracker entry only within its reserve: it has fewer than LOG_RESERVE entries in use on the channel. LOG_RESERVE counts in the sum of reserves that defines the shared pool (see Trackers). The log requester is first class while its ring holds at least TRACE_URGENT lines, whenever the lossless hold below is on, and during replay. While second class it counts toward INFLIGHT_LIMIT like a host.
 
@@ -654,7 +654,9 @@ Cause  Condition
 4      the next line of the log is marked as failed (see Failed log beats)
 =====  ====================================================================================================================
 
-REPLAY_LENGTH is taken at the start, and REPLAY_TIMEOUT applies at once. The timeout counts the cycles in which a record is presented to the arbiter without a grant. When several of causes 0 to 3 hold on a channel in one cycle, the lowest is reported. Cause 4 is tested alone, because a marked line presents no record, and a channel does not become done in the cycle in which it diverges. A record that names a host at or above NUM_HOSTS diverges with cause 3 and observed valid clear. A divergence is reported two cycles after its condition, and a record granted in between is consumed.
+REPLAY_LENGTH is taken at the start, and REPLAY_TIMEOUT applies at once. The timeout counts the cycles in which a record is presented to the arbiter without a grant. When several of causes 0 to 3 hold on a channel in one cycle, the lowest is reported. Cause 4 is tested alone, because a marked line presents no record. A channel does not become done in the cycle in which it diverges. A record that names a host at or above NUM_HOSTS diverges with cause 3 and observed valid clear. A divergence is reported two cycles after its condition, and a record granted in between is consumed.
+
+A replay always advances, finishes or diverges. While a channel replays, a named host whose head matches the presented record in a cycle without a host grant, and whose other eligibility terms hold in that cycle, is granted in the next cycle in which it may take a tracker entry, unless the log requester is granted in that cycle. No other host is granted while a record is presented. With REPLAY_TIMEOUT not 0, a record is presented without a grant for at most REPLAY_TIMEOUT + 1 cycles, and the channel then diverges. While the log offers a line, a replaying channel keeps its gate closed without a presented record for at most 3 consecutive cycles in which it neither takes a line nor loads a record.
 
 The first divergence is kept in REPLAY_DIV0 to REPLAY_DIV3 (the lowest channel when several diverge in one cycle), REPLAY_STATUS.diverged is set, active clears and IRQ REPLAY_DIVERGED is raised. Every channel falls back to live mode in the same cycle. Requests still queued are then served in live mode, every request is answered exactly once, and commands committed under the capture rule still issue before any later command. A write of 1 to REPLAY_CTRL.abort ends replay the same way without a divergence record, and without setting done or diverged. A divergence or the completion of the last channel in the cycle of an abort is reported as such, and the abort then has no effect.
 
@@ -680,9 +682,9 @@ Bits       Field            Meaning
 Failed log beats
 ----------------
 
-A spill write whose B carries SLVERR or DECERR is a failed spill write. A log read whose R carries SLVERR or DECERR, or OKAY with RUSER 1, is a failed log read. Both raise IRQ MEM_ERROR, including a poisoned log read, and count in MEM_ERRORS or POISON like any other handshake. A failed spill write still counts in TRACE_SPILLED.
+A spill write whose B carries SLVERR or DECERR is a failed spill write. A log read whose R carries SLVERR or DECERR, or OKAY with RUSER 1, is a failed log read. EXOKAY is taken as OKAY. Both raise IRQ MEM_ERROR, including a poisoned log read and a failed log read that returns after the replay has ended, and count in MEM_ERRORS or POISON like any other handshake. A log read of the damaged line below raises IRQ MEM_ERROR only when its own response failed. A failed spill write still counts in TRACE_SPILLED.
 
-Each channel keeps the lowest region line n whose spill write failed in the latest capture, in TRACE_DAMAGED_LO and TRACE_DAMAGED_HI with a valid bit, and TRACE_STATUS.damaged is set while any channel holds one. The later lines are still spilled. Both are cleared when a capture starts, not at the arm, because an arm that ends before its start writes nothing to the region and leaves the stored log as it was. Reset clears them as well, so the damage of a log is known only until the next reset.
+Each channel keeps the lowest region line n whose spill write failed in the latest capture, in TRACE_DAMAGED_LO and TRACE_DAMAGED_HI with a valid bit, and TRACE_STATUS.damaged is set while any channel holds one. The later lines are still spilled. Both include every failed spill write of a capture from the cycle in which TRACE_STATUS.stopped is set. Both are cleared when a capture starts, not at the arm, because an arm that ends before its start writes nothing to the region and leaves the stored log as it was. Reset clears them as well, so the damage of a log is known only until the next reset.
 
 A failed log read marks the ring line that it fills. A log read of the region line held in TRACE_DAMAGED on its channel marks its line whatever its response, so a line left in memory by an earlier capture is never replayed as part of this one. A marked line is never decoded: it never counts as padding, none of its records is skipped or presented to the arbiter, and it is reached only after every record of the lines before it. When a channel's replay reaches a marked line, the channel diverges with cause 4. Records before the marked line replay normally, and every channel returns to live mode as for any divergence. A channel that is done before it reaches a marked line raises no divergence for it, because log reads run ahead of the replayed records.
 
