@@ -5,9 +5,11 @@ here=$(cd "$(dirname "$0")" && pwd)
 build=${MODEL_BUILD_DIR:-$(mktemp -d -t edg_model.XXXXXX)}
 limit=${MODEL_TIME_LIMIT:-300}
 only=${MODEL_ONLY:-.}
+threads=${MODEL_THREADS:-0}
+jobs=${MODEL_JOBS:-$(nproc)}
 mkdir -p "$build"
 
-for tool in rumur cc timeout; do
+for tool in rumur cc timeout nproc; do
   if ! command -v "$tool" > /dev/null; then
     echo "model: $tool not found" >&2
     exit 1
@@ -17,31 +19,44 @@ done
 failed=0
 summary=""
 
-# run_case MODEL NAME DEADLOCK EXPECT [CONSTANT=VALUE ...]
+# build_case MODEL NAME DEADLOCK EXPECT [CONSTANT=VALUE ...]
 # expect is "pass" or an extended regular expression for the error the run
 # must report. Such runs use one thread, so that the verifier finds a
-# shortest trace and prints the same one every time.
-run_case() {
+# shortest trace and prints the same one every time. A failed build leaves
+# its reason in NAME.build_error.
+build_case() {
   local model=$1 name=$2 deadlock=$3 expect=$4
   shift 4
-  local source=$build/$name.m log=$build/$name.log status=0 assignment key value
-  local threads=()
-  [ "$expect" = pass ] || threads=(--threads 1)
+  local source=$build/$name.m log=$build/$name.log assignment key value
+  local thread_option=(--threads "$threads")
+  [ "$expect" = pass ] || thread_option=(--threads 1)
+  rm -f "$build/$name.build_error" "$build/$name"
 
   cp "$here/$model" "$source"
   for assignment in "$@"; do
     key=${assignment%%=*}
     value=${assignment#*=}
     if ! grep -Eq "^  $key: [0-9]+;" "$source"; then
-      summary+="  $name: FAIL, constant $key not found"$'\n'
+      echo "constant $key not found" > "$build/$name.build_error"
       return 1
     fi
     sed -i -E "s/^  $key: [0-9]+;/  $key: $value;/" "$source"
   done
 
-  if ! rumur --colour off "${threads[@]}" --deadlock-detection "$deadlock" --output "$build/$name.c" "$source" > "$log" 2>&1 \
+  if ! rumur --colour off "${thread_option[@]}" --deadlock-detection "$deadlock" --output "$build/$name.c" "$source" > "$log" 2>&1 \
     || ! cc -O2 -mcx16 -std=c11 -o "$build/$name" "$build/$name.c" -lpthread >> "$log" 2>&1; then
-    summary+="  $name: FAIL, build error (see $log)"$'\n'
+    echo "build error (see $log)" > "$build/$name.build_error"
+    return 1
+  fi
+}
+
+# run_case NAME EXPECT
+run_case() {
+  local name=$1 expect=$2
+  local log=$build/$name.log status=0 explored
+
+  if [ -e "$build/$name.build_error" ] || [ ! -x "$build/$name" ]; then
+    summary+="  $name: FAIL, $(cat "$build/$name.build_error" 2> /dev/null || echo "no verifier built")"$'\n'
     return 1
   fi
 
@@ -51,7 +66,6 @@ run_case() {
     return 1
   fi
 
-  local explored
   explored=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired in [0-9]+s' "$log" | tail -n 1 || true)
   if [ -z "$explored" ]; then
     summary+="  $name: FAIL, no result line in $log"$'\n'
@@ -63,7 +77,7 @@ run_case() {
       summary+="  $name: pass, $explored"$'\n'
       return 0
     fi
-    summary+="  $name: FAIL, $(grep -Eim1 'failed|deadlock|error' "$log" | sed 's/^[[:space:]]*//'), $explored"$'\n'
+    summary+="  $name: FAIL, $(grep -Eim1 'failed|deadlock|not hit|error' "$log" | sed 's/^[[:space:]]*//'), $explored"$'\n'
     return 1
   fi
 
@@ -76,20 +90,33 @@ run_case() {
 }
 
 # run_model MODEL CASES: every case of one model, one result line
+# The verifiers are built in parallel, then run one at a time, so that each
+# run has the machine to itself.
 run_model() {
-  local model=$1 cases=$2 bad=0 count=0 start=$SECONDS name deadlock expect constants
+  local model=$1 cases=$2 bad=0 start=$SECONDS name deadlock expect constants index
+  local names=() expects=()
   summary=""
   while IFS=';' read -r name deadlock expect constants; do
     [ -z "$name" ] && continue
     [[ $name =~ $only ]] || continue
-    count=$((count + 1))
+    names+=("$name")
+    expects+=("$expect")
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n || true
+    done
     # shellcheck disable=SC2086
-    run_case "$model" "$name" "$deadlock" "$expect" $constants || bad=1
+    build_case "$model" "$name" "$deadlock" "$expect" $constants &
   done <<< "$cases"
-  if [ "$count" -eq 0 ]; then
+  wait || true
+
+  if [ "${#names[@]}" -eq 0 ]; then
     summary+="  no case of $model matches MODEL_ONLY"$'\n'
     bad=1
   fi
+  for index in "${!names[@]}"; do
+    run_case "${names[$index]}" "${expects[$index]}" || bad=1
+  done
+
   if [ "$bad" -eq 0 ]; then
     echo "$model: PASS ($((SECONDS - start)) s, logs in $build)"
   else
@@ -111,6 +138,17 @@ hazard_no_requalify;stuttering;waiting entry has exactly one predecessor;H2_REQU
 hazard_no_dr2_fix;stuttering;waiting entry has exactly one predecessor;H1_MASK_COMPLETING=0 H2_REQUALIFY=0
 hazard_no_dr2_fix_h1_cycle;stuttering;waiting entry has exactly one predecessor;H1_MASK_COMPLETING=0 H2_REQUALIFY=0 H2_CYCLE_COMPLETION=0
 hazard_mask_only_h1_cycle;stuttering;pass;H2_REQUALIFY=0 H2_CYCLE_COMPLETION=0
+capture_rule;stuttering;pass;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3
+capture_switch;stuttering;pass;HOST_QUEUES=1 CAPTURE=1 LINES=2 ENTRIES=3
+capture_switch_3_lines;stuttering;pass;HOST_QUEUES=1 CAPTURE=1 LINES=3 ENTRIES=3 QUEUE_DEPTH=1
+capture_no_pick_compare;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 PICK_COMPARE=0
+capture_no_commit_compare;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 COMMIT_COMPARE=0
+capture_no_filter;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 FILTER_LOOKUP=0
+capture_back_to_back;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 NO_BACK_TO_BACK=0
+capture_drop_at_issue;stuttering;filter never under-counts;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 DROP_AT_COMPLETION=0
+capture_one_drop;stuttering;deadlock;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 TWO_DROPS=0
+capture_no_drain;stuttering;head granted with its line in flight;HOST_QUEUES=1 CAPTURE=1 LINES=2 ENTRIES=3 START_DRAIN=0
+capture_strict_by_mode;stuttering;issue order differs from commit order under the rule;HOST_QUEUES=1 STRICT_ORDER=1 CAPTURE=2 LINES=2 ENTRIES=3 STRICT_PER_ENTRY=0
 "
 
 messages_cases="
