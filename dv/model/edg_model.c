@@ -122,6 +122,7 @@ typedef struct command {
   request_t *write;
   snapshot_t *snapshot;
   int log;
+  int fault_resp;
   long stream_index;
   struct command *next;
 } command_t;
@@ -150,7 +151,9 @@ typedef struct channel {
   uint64_t read_beats, write_beats, mem_errors, poison_beats, commands_seen;
   int inflight[2], inflight_most[2];
   int64_t ar_cycle[ID_COUNT];
+  int64_t aw_cycle[ID_COUNT];
   int64_t last_read_memory_cycles;
+  int64_t round_trip_sum, round_trip_count;
 } channel_t;
 
 static int num_hosts = EDG_MAX_HOSTS;
@@ -349,7 +352,11 @@ static const header_value_t header_values[] = {
   H(EDG_DIVERGE_OBSERVED_VALID_BITS), H(EDG_DIVERGE_SEQ_SHIFT), H(EDG_DIVERGE_SEQ_BITS),
   H(EDG_DIVERGE_EXPECTED_LINE_SHIFT), H(EDG_DIVERGE_EXPECTED_LINE_BITS), H(EDG_DIVERGE_OBSERVED_LINE_SHIFT),
   H(EDG_DIVERGE_OBSERVED_LINE_BITS), H(EDG_DIVERGE_MISMATCH), H(EDG_DIVERGE_TIMEOUT), H(EDG_DIVERGE_GAP),
-  H(EDG_DIVERGE_HOST),
+  H(EDG_DIVERGE_HOST), H(EDG_DIVERGE_LOG_ERROR),
+  H(EDG_TRACE_STATUS_DAMAGED_SHIFT), H(EDG_TRACE_STATUS_DAMAGED_MASK), H(EDG_CREG_TRACE_DAMAGED_LO),
+  H(EDG_CREG_TRACE_DAMAGED_HI), H(EDG_TRACE_DAMAGED_LO_SHIFT), H(EDG_TRACE_DAMAGED_LO_MASK),
+  H(EDG_TRACE_DAMAGED_HI_SHIFT), H(EDG_TRACE_DAMAGED_HI_MASK), H(EDG_TRACE_DAMAGED_VALID_SHIFT),
+  H(EDG_TRACE_DAMAGED_VALID_MASK), H(EDG_TRACE_DAMAGED_RESET),
 };
 #undef H
 
@@ -508,6 +515,91 @@ void edg_mem_config(int latency, int jitter, int stall_permille, int gap_permill
 void edg_mem_hold(int channel, int64_t until) { channels[channel].hold_until = until; }
 
 void edg_mem_inject(int64_t pool, int kind) { line_get((uint64_t)pool)->inject = kind; }
+
+/* answers for one chosen command each, matched by channel, address and kind, then spent */
+
+enum { FAULT_DATA_KEEP = 0, FAULT_DATA_ZERO = 1, FAULT_DATA_START = 2 };
+#define FAULTS 16
+
+typedef struct {
+  int armed;
+  int channel;
+  uint64_t channel_line;
+  int write;
+  int resp;
+  int poison;
+  int data_mode;
+} fault_t;
+
+static fault_t faults[FAULTS];
+
+void edg_mem_fault(int channel, int64_t address, int write, int resp, int poison, int data_mode)
+{
+  if (write && (poison || data_mode != FAULT_DATA_KEEP)) {
+    fail(-1, "a write can only be answered with another BRESP, not poison or other data");
+    return;
+  }
+  for (int i = 0; i < FAULTS; i++) {
+    fault_t *fault = &faults[i];
+    if (fault->armed) continue;
+    fault->armed = 1;
+    fault->channel = channel;
+    fault->channel_line = (uint64_t)address >> EDG_LINE_SHIFT;
+    fault->write = write != 0;
+    fault->resp = resp;
+    fault->poison = poison != 0;
+    fault->data_mode = data_mode;
+    return;
+  }
+  fail(-1, "more than %d memory faults armed at once", FAULTS);
+}
+
+int edg_mem_faults_pending(void)
+{
+  int count = 0;
+  for (int i = 0; i < FAULTS; i++) count += faults[i].armed;
+  return count;
+}
+
+static fault_t *fault_find(int channel, uint64_t channel_line, int write)
+{
+  for (int i = 0; i < FAULTS; i++) {
+    fault_t *fault = &faults[i];
+    if (fault->armed && fault->channel == channel && fault->channel_line == channel_line && fault->write == write)
+      return fault;
+  }
+  return NULL;
+}
+
+/* a read of the line would still meet an armed fault that makes it a failed beat */
+int model_fault_fails_read(int channel, uint64_t channel_line)
+{
+  const fault_t *fault = fault_find(channel, channel_line, 0);
+  return fault && (fault->resp == (int)EDG_AXI_RESP_SLVERR || fault->resp == (int)EDG_AXI_RESP_DECERR || fault->poison);
+}
+
+static void field_put(uint32_t *words, unsigned shift, unsigned bits, uint64_t value)
+{
+  for (unsigned b = 0; b < bits; b++) {
+    unsigned at = shift + b;
+    uint32_t bit = 1u << (at % 32);
+    if (value >> b & 1) words[at / 32] |= bit;
+    else words[at / 32] &= ~bit;
+  }
+}
+
+/* four well-formed start records, which a decoder would skip */
+static void start_record_line(uint32_t *data)
+{
+  memset(data, 0, LINE_WORDS * sizeof(uint32_t));
+  for (unsigned i = 0; i < EDG_RECORDS_PER_LINE; i++) {
+    uint32_t *record = data + i * EDG_RECORD_WORDS;
+    field_put(record, EDG_RECORD_TYPE_SHIFT, EDG_RECORD_TYPE_BITS, EDG_RECORD_START);
+    field_put(record, EDG_RECORD_CAUSE_SHIFT, EDG_RECORD_CAUSE_BITS, EDG_TRIGGER_IMMEDIATE);
+    field_put(record, EDG_RECORD_SEQ_SHIFT, EDG_RECORD_SEQ_BITS, 0x5A0 + i);
+    field_put(record, EDG_RECORD_TIME_SHIFT, EDG_RECORD_TIME_BITS, 0x3C0000 + 17 * i);
+  }
+}
 
 int edg_model_errors(void) { return errors; }
 
@@ -868,7 +960,7 @@ static void inflight_count(channel_t *channel, const line_t *line, int step)
 }
 
 static line_t *accept_address(int channel_index, int id, int64_t address, int len, int size, int burst,
-                              int64_t cycle, const char *kind, int *log)
+                              int64_t cycle, const char *kind, int *log, fault_t *spent)
 {
   channel_t *channel = &channels[channel_index];
   if (len != (int)EDG_AXI_LEN_SINGLE || size != (int)EDG_AXI_SIZE_LINE || burst != (int)EDG_AXI_BURST_INCR)
@@ -883,6 +975,12 @@ static line_t *accept_address(int channel_index, int id, int64_t address, int le
   channel->id_busy[id] = 1;
   *log = log_line(channel_line);
   if (!*log) channel->commands_seen++;
+  fault_t *fault = fault_find(channel_index, channel_line, kind[0] == 'A' && kind[1] == 'W');
+  memset(spent, 0, sizeof(*spent));
+  if (fault) {
+    *spent = *fault;
+    fault->armed = 0;
+  }
   line_t *line = line_get(pool_of(channel_index, channel_line));
   inflight_count(channel, line, 1);
   channel->id_line[id] = line;
@@ -912,7 +1010,8 @@ static candidate_t *candidate_on(request_t *request, line_t *line)
 void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, int burst, int64_t cycle)
 {
   int log;
-  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AR", &log);
+  fault_t fault;
+  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AR", &log, &fault);
   int live = 0, dead = 0;
   channels[channel_index].ar_cycle[id] = cycle;
   if (log) trace_note_log_read(channel_index, channel_line_of(line->pool), cycle);
@@ -940,6 +1039,12 @@ void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, i
                    : line->inject == INJECT_DECERR ? (int)EDG_AXI_RESP_DECERR
                    : line->inject == INJECT_EXOKAY ? (int)EDG_AXI_RESP_EXOKAY
                                                    : (int)EDG_AXI_RESP_OKAY;
+  if (fault.armed) {
+    snapshot->resp = fault.resp;
+    snapshot->poison = fault.poison;
+    if (fault.data_mode == FAULT_DATA_ZERO) memset(snapshot->data, 0, sizeof(snapshot->data));
+    else if (fault.data_mode == FAULT_DATA_START) start_record_line(snapshot->data);
+  }
   snapshot->version = line->version;
   snapshot->cycle = cycle;
   snapshot->log = log;
@@ -960,7 +1065,9 @@ void edg_mem_aw(int channel_index, int id, int64_t address, int len, int size, i
 {
   channel_t *channel = &channels[channel_index];
   int log;
-  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AW", &log);
+  fault_t fault;
+  line_t *line = accept_address(channel_index, id, address, len, size, burst, cycle, "AW", &log, &fault);
+  channel->aw_cycle[id] = cycle;
   int candidates = 0;
   for (int i = 0; i < line->pending_count && !log; i++) {
     request_t *request = line->pending[i];
@@ -972,6 +1079,7 @@ void edg_mem_aw(int channel_index, int id, int64_t address, int len, int size, i
          channel_index, id, (unsigned long long)line->pool);
   command_t *command = command_new(channel_index, CMD_WRITE, id, line, cycle);
   command->log = log;
+  command->fault_resp = fault.armed ? fault.resp : -1;
   if (log) trace_note_log_write(channel_index, channel_line_of(line->pool), cycle);
   else command->stream_index = trace_note_host_command(channel_index, line->pool, 1, cycle);
   command_append(channel, command);
@@ -1010,7 +1118,7 @@ void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int l
 
   /* a spill write keeps its data as memory and answers no host */
   request_t *match = NULL;
-  if (command->log) trace_note_log_data(channel_index, mask, user, cycle);
+  if (command->log) trace_note_log_data(channel_index, channel_line_of(line->pool), words, mask, user, cycle);
   for (int i = 0; i < line->pending_count && !command->log; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
@@ -1049,10 +1157,13 @@ void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int l
   if (!command->log) trace_note_host_data(channel_index, command->stream_index, match ? match->uid : 0);
   command->write = match;
   command->has_data = 1;
-  if (line->inject == INJECT_SLVERR) command->resp = EDG_AXI_RESP_SLVERR;
+  if (command->fault_resp == (int)EDG_AXI_RESP_SLVERR || command->fault_resp == (int)EDG_AXI_RESP_DECERR)
+    command->resp = command->fault_resp;
+  else if (line->inject == INJECT_SLVERR) command->resp = EDG_AXI_RESP_SLVERR;
   else if (line->inject == INJECT_DECERR) command->resp = EDG_AXI_RESP_DECERR;
   else {
-    if (line->inject == INJECT_EXOKAY) command->resp = EDG_AXI_RESP_EXOKAY;
+    if (line->inject == INJECT_EXOKAY || command->fault_resp == (int)EDG_AXI_RESP_EXOKAY)
+      command->resp = EDG_AXI_RESP_EXOKAY;
     for (int i = 0; i < (int)EDG_LINE_BYTES; i++) {
       if (!(mask >> i & 1)) continue;
       uint32_t shift = 8u * (uint32_t)(i % 4);
@@ -1072,13 +1183,17 @@ static void beat_append(beat_t **head, beat_t **tail, beat_t *beat)
   *tail = beat;
 }
 
+static int line_held(int channel_index, const line_t *line);
+static void held_release(int channel_index, int64_t cycle);
+
 /* one memory beat per cycle, the oldest command whose latency has passed */
 void edg_mem_tick(int channel_index, int64_t cycle)
 {
   channel_t *channel = &channels[channel_index];
   command_t **link = &channel->commands;
+  held_release(channel_index, cycle);
   for (command_t *command = channel->commands; command; link = &command->next, command = command->next) {
-    if (command->ready > cycle || !command->has_data) continue;
+    if (command->ready > cycle || !command->has_data || line_held(channel_index, command->line)) continue;
     *link = command->next;
     beat_t *beat = (beat_t *)checked_alloc(sizeof(beat_t));
     beat->id = command->id;
@@ -1130,6 +1245,11 @@ void edg_mem_r_pop(int channel_index, int64_t cycle)
   channel->r_head = beat->next;
   if (!channel->r_head) channel->r_tail = NULL;
   channel->last_read_memory_cycles = cycle - channel->ar_cycle[beat->id];
+  if (!beat->log) {
+    channel->round_trip_sum += cycle - channel->ar_cycle[beat->id];
+    channel->round_trip_count++;
+  } else
+    trace_note_log_answer(channel_index, channel_line_of(beat->line->pool), beat->resp, beat->user, cycle);
   channel->id_busy[beat->id] = 0;
   inflight_count(channel, beat->line, -1);
   beat->line->inflight--;
@@ -1140,6 +1260,19 @@ void edg_mem_r_pop(int channel_index, int64_t cycle)
   if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
   if (beat->user) channel->poison_beats++;
   free(beat);
+}
+
+/* mean cycles from AR or AW to R or B of the host commands of a channel, since the last restart */
+void edg_mem_round_trip_restart(int channel_index)
+{
+  channels[channel_index].round_trip_sum = 0;
+  channels[channel_index].round_trip_count = 0;
+}
+
+double edg_mem_round_trip_mean(int channel_index)
+{
+  const channel_t *channel = &channels[channel_index];
+  return channel->round_trip_count ? (double)channel->round_trip_sum / (double)channel->round_trip_count : 0.0;
 }
 
 /* cycles from the AR handshake to the R handshake of the latest read on a channel */
@@ -1173,7 +1306,11 @@ void edg_mem_b_pop(int channel_index, int64_t cycle)
   beat->line->inflight--;
   beat->line->completed_at = cycle;
   if (beat->resp == (int)EDG_AXI_RESP_SLVERR || beat->resp == (int)EDG_AXI_RESP_DECERR) channel->mem_errors++;
-  if (beat->log) trace_note_log_done(channel_index, beat->resp, cycle);
+  if (beat->log) trace_note_log_done(channel_index, channel_line_of(beat->line->pool), beat->resp, cycle);
+  else {
+    channel->round_trip_sum += cycle - channel->aw_cycle[beat->id];
+    channel->round_trip_count++;
+  }
   if (beat->write) {
     beat->write->completed = 1;
     beat->write->bresp = beat->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : beat->resp;
@@ -1204,6 +1341,122 @@ void edg_mem_inflight_restart(int channel_index)
 int64_t edg_mem_same_line_gap(int gap) { return gap >= 0 && gap < GAP_BINS ? (int64_t)same_line_gap[gap] : 0; }
 
 int edg_mem_aw_waiting(int channel_index) { return channels[channel_index].aw_count; }
+
+/* answers held back on chosen lines and given together, and address handshakes let through by count */
+
+#define HELD_LINES 8
+
+typedef struct {
+  uint64_t held[HELD_LINES];
+  int held_count;
+  int64_t release_cycle;
+  int address_gated;
+  int address_left;
+} answer_gate_t;
+
+static answer_gate_t answer_gates[EDG_MAX_CHANNELS];
+
+void edg_mem_hold_line(int channel_index, int64_t pool)
+{
+  answer_gate_t *gate = &answer_gates[channel_index];
+  if (gate->held_count == HELD_LINES) {
+    fail(-1, "channel %d: more than %d lines held at once", channel_index, HELD_LINES);
+    return;
+  }
+  gate->held[gate->held_count++] = (uint64_t)pool;
+}
+
+static int line_held(int channel_index, const line_t *line)
+{
+  const answer_gate_t *gate = &answer_gates[channel_index];
+  for (int i = 0; i < gate->held_count; i++)
+    if (gate->held[i] == line->pool) return 1;
+  return 0;
+}
+
+/* commands of held lines whose latency has passed and whose W has arrived */
+int edg_mem_held_ready(int channel_index, int64_t cycle)
+{
+  int count = 0;
+  for (const command_t *command = channels[channel_index].commands; command; command = command->next)
+    if (line_held(channel_index, command->line) && command->has_data && command->ready <= cycle) count++;
+  return count;
+}
+
+void edg_mem_release_held(int channel_index, int64_t cycle) { answer_gates[channel_index].release_cycle = cycle; }
+
+/* Every held answer goes to the front of its queue in the release cycle, so an R and a B released
+   together are presented together and handshake in one cycle while RREADY and BREADY are high. */
+static void held_release(int channel_index, int64_t cycle)
+{
+  answer_gate_t *gate = &answer_gates[channel_index];
+  channel_t *channel = &channels[channel_index];
+  beat_t *r_first = NULL, *r_last = NULL, *b_first = NULL, *b_last = NULL;
+  if (gate->held_count == 0 || gate->release_cycle <= 0 || cycle < gate->release_cycle) return;
+  command_t **link = &channel->commands;
+  while (*link) {
+    command_t *command = *link;
+    if (!line_held(channel_index, command->line)) {
+      link = &command->next;
+      continue;
+    }
+    if (!command->has_data || command->ready > cycle) {
+      fail(cycle, "channel %d: held command id %d released before its %s", channel_index, command->id,
+           command->has_data ? "latency passed" : "W beat");
+      link = &command->next;
+      continue;
+    }
+    *link = command->next;
+    beat_t *beat = (beat_t *)checked_alloc(sizeof(beat_t));
+    beat->id = command->id;
+    beat->line = command->line;
+    beat->log = command->log;
+    if (command->kind == CMD_READ) {
+      beat->resp = command->snapshot->resp;
+      beat->user = command->snapshot->poison;
+      memcpy(beat->data, command->snapshot->data, sizeof(beat->data));
+      beat->snapshot = command->snapshot;
+      beat_append(&r_first, &r_last, beat);
+    } else {
+      beat->resp = command->resp;
+      beat->write = command->write;
+      beat_append(&b_first, &b_last, beat);
+    }
+    free(command);
+  }
+  if (r_first) {
+    r_last->next = channel->r_head;
+    if (!channel->r_head) channel->r_tail = r_last;
+    channel->r_head = r_first;
+  }
+  if (b_first) {
+    b_last->next = channel->b_head;
+    if (!channel->b_head) channel->b_tail = b_last;
+    channel->b_head = b_first;
+  }
+  gate->held_count = 0;
+  gate->release_cycle = 0;
+}
+
+/* host address handshakes still taken, a negative count opens the gate; log commands always pass */
+void edg_mem_address_gate(int channel_index, int allowed)
+{
+  answer_gates[channel_index].address_gated = allowed >= 0;
+  answer_gates[channel_index].address_left = allowed;
+}
+
+int edg_mem_address_open(int channel_index, int64_t address)
+{
+  const answer_gate_t *gate = &answer_gates[channel_index];
+  return !gate->address_gated || gate->address_left > 0 || log_line((uint64_t)address >> EDG_LINE_SHIFT);
+}
+
+void edg_mem_address_taken(int channel_index, int64_t address)
+{
+  answer_gate_t *gate = &answer_gates[channel_index];
+  if (gate->address_gated && gate->address_left > 0 && !log_line((uint64_t)address >> EDG_LINE_SHIFT))
+    gate->address_left--;
+}
 
 int64_t edg_mem_count(int channel_index, int which)
 {
@@ -1294,6 +1547,7 @@ void edg_model_reset(int64_t cycle)
   for (size_t i = 0; i < doomed_count; i++) free(doomed[i]);
   free(doomed);
   for (int c = 0; c < (int)EDG_MAX_CHANNELS; c++) channel_clear(&channels[c]);
+  memset(faults, 0, sizeof(faults));
   for (int h = 0; h < (int)EDG_MAX_HOSTS; h++)
     for (int e = 0; e < (int)EDG_EXTENTS; e++) {
       if (extent_map[h][e]) extent_map[h][e]->dead_cycle = cycle;
@@ -1302,6 +1556,7 @@ void edg_model_reset(int64_t cycle)
   extent_pending_index = -1;
   trace_base = 0;
   trace_note_reset(cycle);
+  replay_note_reset(cycle);
   memset(host_requests, 0, sizeof(host_requests));
   memset(host_responses, 0, sizeof(host_responses));
   memset(host_errors, 0, sizeof(host_errors));

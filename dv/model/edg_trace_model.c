@@ -26,6 +26,11 @@ extern "C" {
 #define TRIGGER_RACE_CYCLES 16
 #define STOPPED_LATE_CYCLES 64
 
+/* The specification gives no delay from a failed B or a start to TRACE_DAMAGED, so a reading within this many
+   cycles of a change may show the value before or after it. A start is taken to clear the damage at its cut, the
+   earliest cycle it can, and reaches the channels five cycles later. */
+#define DAMAGE_LATE_CYCLES 16
+
 enum {
   RESULT_COMMITS = 0,
   RESULT_LOST = 1,
@@ -73,6 +78,9 @@ typedef struct {
   int64_t *spill_cycles;
   size_t spill_count;
   size_t spill_size;
+  uint32_t (*spill_words)[LINE_WORDS];
+  unsigned char *spill_failed;
+  size_t spill_words_size;
   long spill_data;
   long spill_done;
   int64_t last_done;
@@ -120,8 +128,29 @@ static struct {
   int64_t last_clear_read;
   int status_cause;
   int status_lost;
+  int start_known;
+  int64_t start_cycle;
   int64_t global[GLOBAL_COUNT];
 } capture;
+
+/* TRACE_DAMAGED of each channel as a list of changes */
+typedef struct {
+  int64_t cycle;
+  int valid;
+  uint64_t line;
+} damage_change_t;
+
+typedef struct {
+  damage_change_t *changes;
+  size_t count;
+  size_t size;
+} damage_list_t;
+
+static damage_list_t damage[EDG_MAX_CHANNELS];
+
+static void start_resolve(int64_t now);
+static void damage_push(int channel, int64_t cycle, int valid, uint64_t line);
+static int damage_any_at(int64_t cycle);
 
 static int check_errors;
 static int check_prints;
@@ -249,23 +278,61 @@ void trace_note_log_write(int channel, uint64_t channel_line, int64_t cycle)
   state->spill_cycles[state->spill_count++] = cycle;
 }
 
-void trace_note_log_data(int channel, uint64_t strobe, int user, int64_t cycle)
+/* region line n of a channel line, -1 outside the region */
+static int64_t region_line(uint64_t channel_line)
+{
+  uint64_t first = model_log_first_line();
+  return channel_line >= first ? (int64_t)(channel_line - first) : -1;
+}
+
+static void spill_words_room(trace_channel_t *state, size_t line)
+{
+  while (line >= state->spill_words_size) {
+    size_t old = state->spill_words_size;
+    size_t next = old ? 2 * old : 1024;
+    state->spill_words = (uint32_t(*)[LINE_WORDS])realloc(state->spill_words, next * sizeof(*state->spill_words));
+    state->spill_failed = (unsigned char *)realloc(state->spill_failed, next);
+    if (!state->spill_words || !state->spill_failed) {
+      fprintf(stderr, "capture model: out of memory\n");
+      exit(2);
+    }
+    memset(state->spill_failed + old, 0, next - old);
+    state->spill_words_size = next;
+  }
+}
+
+void trace_note_log_data(int channel, uint64_t channel_line, const uint32_t *data, uint64_t strobe, int user,
+                         int64_t cycle)
 {
   trace_channel_t *state = &trace_channels[channel];
+  int64_t line = region_line(channel_line);
   if (strobe != ~0ull || user != 0)
     model_fail(cycle, "capture: channel %d spill W with strobe 0x%016llx and WUSER %d", channel,
                (unsigned long long)strobe, user);
   state->spill_data++;
+  if (line < 0) return;
+  spill_words_room(state, (size_t)line);
+  memcpy(state->spill_words[line], data, sizeof(state->spill_words[line]));
 }
 
-void trace_note_log_done(int channel, int resp, int64_t cycle)
+/* a failed spill write leaves memory as it was, and the lowest such line of the capture is kept */
+void trace_note_log_done(int channel, uint64_t channel_line, int resp, int64_t cycle)
 {
   trace_channel_t *state = &trace_channels[channel];
-  (void)resp;
+  int64_t line = region_line(channel_line);
   state->spill_done++;
   state->last_done = cycle;
   if (capture.stopped_seen)
     model_fail(cycle, "capture: channel %d spill B after TRACE_STATUS.stopped", channel);
+  if (resp != (int)EDG_AXI_RESP_SLVERR && resp != (int)EDG_AXI_RESP_DECERR) return;
+  if (line < 0) return;
+  spill_words_room(state, (size_t)line);
+  state->spill_failed[line] = 1;
+  start_resolve(cycle);
+  uint64_t held;
+  if (!capture.start_known)
+    model_fail(cycle, "capture: channel %d spill write failed before any start the model knows of", channel);
+  if (!trace_damage_at(channel, cycle, &held) || (uint64_t)line < held) damage_push(channel, cycle, 1, (uint64_t)line);
 }
 
 void trace_note_log_read(int channel, uint64_t channel_line, int64_t cycle)
@@ -277,6 +344,7 @@ void trace_note_log_read(int channel, uint64_t channel_line, int64_t cycle)
 
 static void spill_clear(trace_channel_t *state)
 {
+  if (state->spill_failed) memset(state->spill_failed, 0, state->spill_words_size);
   state->spill_count = 0;
   state->spill_data = 0;
   state->spill_done = 0;
@@ -296,6 +364,7 @@ void trace_note_reset(int64_t cycle)
   }
   memset(&capture, 0, sizeof(capture));
   time_known = 0;
+  for (int c = 0; c < (int)EDG_MAX_CHANNELS; c++) damage[c].count = 0;
 }
 
 /* capture control as the testbench programmed it */
@@ -318,6 +387,7 @@ void edg_trace_arm(int64_t arm_cycle, int ctrl, int host_mask, int64_t range_bas
   capture.stop_command_cycle = -1;
   capture.last_clear_read = -1;
   for (int c = 0; c < (int)EDG_MAX_CHANNELS; c++) spill_clear(&trace_channels[c]);
+  start_resolve(arm_cycle);
 }
 
 void edg_trace_stop_command(int64_t cycle)
@@ -331,6 +401,10 @@ void edg_trace_status_seen(int64_t cycle, int status)
   int armed = (int)EDG_FIELD_GET(status, EDG_TRACE_STATUS_ARMED);
   int capturing = (int)EDG_FIELD_GET(status, EDG_TRACE_STATUS_CAPTURING);
   int stopped = (int)EDG_FIELD_GET(status, EDG_TRACE_STATUS_STOPPED);
+  int damaged = (int)EDG_FIELD_GET(status, EDG_TRACE_STATUS_DAMAGED);
+  start_resolve(cycle);
+  if (damaged != damage_any_at(cycle) && damaged != damage_any_at(cycle - DAMAGE_LATE_CYCLES))
+    model_fail(cycle, "capture: TRACE_STATUS 0x%03x, damaged should be %d", status, damage_any_at(cycle));
   if (!capture.armed) return;
   if (armed + capturing + stopped > 1)
     model_fail(cycle, "capture: TRACE_STATUS 0x%03x shows more than one of armed, capturing and stopped", status);
@@ -416,6 +490,7 @@ static record_t *records_read(int channel, size_t *count)
     uint32_t data[LINE_WORDS];
     int poison;
     model_line_read(model_pool_of(channel, model_log_first_line() + n), data, &poison);
+    if (n < state->spill_words_size && state->spill_failed[n]) memcpy(data, state->spill_words[n], sizeof(data));
     for (unsigned i = 0; i < EDG_RECORDS_PER_LINE; i++)
       record_parse(data + i * EDG_RECORD_WORDS, &records[n * EDG_RECORDS_PER_LINE + i]);
   }
@@ -1005,6 +1080,109 @@ int64_t edg_trace_result(int channel, int which)
   if (channel < 0) return which >= 0 && which < GLOBAL_COUNT ? capture.global[which] : 0;
   if (channel >= (int)EDG_MAX_CHANNELS || which < 0 || which >= RESULT_COUNT) return 0;
   return trace_channels[channel].result[which];
+}
+
+/* damage: cleared when a capture starts, set by failed spill writes of that capture, kept by an arm that never
+   starts, cleared by reset */
+
+static void damage_push(int channel, int64_t cycle, int valid, uint64_t line)
+{
+  damage_list_t *list = &damage[channel];
+  if (list->count && list->changes[list->count - 1].valid == valid &&
+      (!valid || list->changes[list->count - 1].line == line))
+    return;
+  if (list->count == list->size)
+    list->changes = (damage_change_t *)grow(list->changes, &list->size, sizeof(damage_change_t));
+  list->changes[list->count].cycle = cycle;
+  list->changes[list->count].valid = valid;
+  list->changes[list->count].line = line;
+  list->count++;
+}
+
+int trace_damage_at(int channel, int64_t cycle, uint64_t *line)
+{
+  const damage_list_t *list = &damage[channel];
+  *line = 0;
+  for (size_t i = list->count; i-- > 0;)
+    if (list->changes[i].cycle <= cycle) {
+      *line = list->changes[i].valid ? list->changes[i].line : 0;
+      return list->changes[i].valid;
+    }
+  return 0;
+}
+
+static int damage_any_at(int64_t cycle)
+{
+  uint64_t line;
+  for (int c = 0; c < model_channels(); c++)
+    if (trace_damage_at(c, cycle, &line)) return 1;
+  return 0;
+}
+
+/* the start of the armed capture, once a trigger has fired before any stop command */
+static void start_resolve(int64_t now)
+{
+  trigger_t triggers[4];
+  int64_t first = -1;
+  if (!capture.armed || capture.start_known) return;
+  int count = triggers_expected(now, triggers);
+  for (int i = 0; i < count; i++)
+    if (first < 0 || triggers[i].cycle < first) first = triggers[i].cycle;
+  if (first < 0 || first > now) return;
+  if (capture.stop_command_cycle >= 0 && first >= capture.stop_command_cycle) return;
+  capture.start_known = 1;
+  capture.start_cycle = first;
+  for (int c = 0; c < model_channels(); c++) damage_push(c, capture.start_cycle, 0, 0);
+}
+
+static void damage_words(int valid, uint64_t line, uint32_t *low, uint32_t *high)
+{
+  *low = valid ? EDG_FIELD_SET((uint32_t)line, EDG_TRACE_DAMAGED_LO) : 0;
+  *high = valid ? EDG_FIELD_SET((uint32_t)(line >> 32), EDG_TRACE_DAMAGED_HI) | EDG_TRACE_DAMAGED_VALID_MASK : 0;
+}
+
+/* TRACE_DAMAGED_LO and _HI of a channel as read in the given cycles; returns 1 on a mismatch */
+int edg_trace_damage_seen(int channel, int low, int64_t low_cycle, int high, int64_t high_cycle)
+{
+  uint32_t expected_low[2], expected_high[2], unused;
+  uint64_t line;
+  start_resolve(high_cycle);
+  for (int k = 0; k < 2; k++) {
+    int64_t late = k ? DAMAGE_LATE_CYCLES : 0;
+    int valid = trace_damage_at(channel, low_cycle - late, &line);
+    damage_words(valid, line, &expected_low[k], &unused);
+    valid = trace_damage_at(channel, high_cycle - late, &line);
+    damage_words(valid, line, &unused, &expected_high[k]);
+  }
+  if (((uint32_t)low == expected_low[0] || (uint32_t)low == expected_low[1]) &&
+      ((uint32_t)high == expected_high[0] || (uint32_t)high == expected_high[1]))
+    return 0;
+  model_fail(high_cycle, "capture: channel %d TRACE_DAMAGED_LO 0x%08x HI 0x%08x, expected 0x%08x 0x%08x", channel,
+             (uint32_t)low, (uint32_t)high, expected_low[0], expected_high[0]);
+  return 1;
+}
+
+/* the damaged region line of a channel now, -1 when it holds none */
+int64_t edg_trace_damaged_line(int channel, int64_t now)
+{
+  uint64_t line;
+  start_resolve(now);
+  return trace_damage_at(channel, now, &line) ? (int64_t)line : -1;
+}
+
+/* the AXI address of region line n of any channel */
+int64_t edg_log_address(int64_t line)
+{
+  return (int64_t)((model_log_first_line() + (uint64_t)line) << EDG_LINE_SHIFT);
+}
+
+/* the data a spill write carried, whether memory took it or not; returns 0 if the line was not spilled */
+int edg_trace_spilled_line(int channel, int64_t line, svBitVecVal *data)
+{
+  trace_channel_t *state = &trace_channels[channel];
+  if (line < 0 || (size_t)line >= state->spill_count || (size_t)line >= state->spill_words_size) return 0;
+  for (int i = 0; i < LINE_WORDS; i++) data[i] = state->spill_words[line][i];
+  return 1;
 }
 
 /* spill writes of the current capture, and the cycle of the last spill B */

@@ -39,6 +39,15 @@ module edg_axi_memory
     output logic                    ruser
 );
 
+  import "DPI-C" function int edg_mem_address_open(
+    input int     channel,
+    input longint address
+  );
+  import "DPI-C" function void edg_mem_address_taken(
+    input int     channel,
+    input longint address
+  );
+
   int                       out_of_reset;
   int                       reset_edges;
   logic                     ar_waiting;
@@ -96,12 +105,16 @@ module edg_axi_memory
       if (out_of_reset > 4 && (rready !== 1'b1 || bready !== 1'b1))
         tb_error($sformatf("channel %0d RREADY or BREADY low out of reset", CHANNEL));
 
-      if (arvalid === 1'b1 && arready)
+      if (arvalid === 1'b1 && arready) begin
         edg_mem_ar(CHANNEL, int'(arid), longint'(araddr), int'(arlen), int'(arsize), int'(arburst),
                    cycle_now);
-      if (awvalid === 1'b1 && awready)
+        edg_mem_address_taken(CHANNEL, longint'(araddr));
+      end
+      if (awvalid === 1'b1 && awready) begin
         edg_mem_aw(CHANNEL, int'(awid), longint'(awaddr), int'(awlen), int'(awsize), int'(awburst),
                    cycle_now);
+        edg_mem_address_taken(CHANNEL, longint'(awaddr));
+      end
       if (wvalid === 1'b1 && awvalid !== 1'b1 && edg_mem_aw_waiting(CHANNEL) == 0)
         tb_error($sformatf("channel %0d presents W before its AW", CHANNEL));
       if (wvalid === 1'b1 && wready)
@@ -145,8 +158,11 @@ module edg_axi_memory
       if (b_taken) bvalid = 1'b0;
       r_taken = 1'b0;
       b_taken = 1'b0;
-      awready = 1'(edg_mem_ready(CHANNEL, cycle_now));
-      arready = 1'(edg_mem_ready(CHANNEL, cycle_now));
+      // a gated channel holds AR and AW of host commands alone, so W beats and log commands go on
+      awready = 1'(edg_mem_ready(CHANNEL, cycle_now)) &&
+          edg_mem_address_open(CHANNEL, longint'(awaddr)) != 0;
+      arready = 1'(edg_mem_ready(CHANNEL, cycle_now)) &&
+          edg_mem_address_open(CHANNEL, longint'(araddr)) != 0;
 
       // a W is taken only behind its AW, even when both are presented together
       wready = 1'(edg_mem_ready(CHANNEL, cycle_now)) &&

@@ -24,33 +24,69 @@ package edg_pool_tests_pkg;
       endcase
     endtask
 
-    // one host alone against its ceiling: the port rate, and 128 over its mean round trip
+    // An entry is held from its pick, six cycles before AR or AW, to four cycles after R or B. The
+    // round trip at the port also counts the queueing that the entry limit causes, so entries over
+    // it would always lie below the rate served.
+    localparam int ENTRY_STAGES = 10;
+
+    // one host alone against its port rate, 128 outstanding and its tracker entries
     task single_host_rate();
       longint window;
+      int     entries;
       real    served;
       real    round_trip;
+      real    memory_trip;
+      real    entry_trip;
+      real    port_rate;
+      real    outstanding_rate;
+      real    tracker_rate;
       real    ceiling;
       real    reached;
+      string  bound;
       env.quiet_settings();
       edg_mem_config(100, 20, 0, 0);
       env.bring_up();
       saturate(0);
       env.cycles(3000);
       env.agent[0].start_measure();
+      for (int c = 0; c < env.channels; c++) edg_mem_round_trip_restart(c);
       window = 20000;
       env.cycles(int'(window));
       env.agent[0].measure = 1'b0;
       served = real'(env.agent[0].served_lines) / real'(window);
       round_trip = env.agent[0].served_lines > 0 ?
           real'(env.agent[0].round_trip_sum) / real'(env.agent[0].served_lines) : 0.0;
-      ceiling = 1.0;
-      if (round_trip > 0.0 && 128.0 / round_trip < ceiling) ceiling = 128.0 / round_trip;
-      reached = 100.0 * served / ceiling;
+      memory_trip = 0.0;
+      for (int c = 0; c < env.channels; c++) memory_trip += edg_mem_round_trip_mean(c);
+      memory_trip = memory_trip / real'(env.channels);
+      entry_trip = memory_trip + real'(ENTRY_STAGES);
+      entries = edg_tracker_host_most(env.trackers, env.hosts);
+
+      port_rate = 1.0;
+      outstanding_rate = round_trip > 0.0 ? real'(hdr("EDG_MAX_OUTSTANDING")) / round_trip : 0.0;
+      tracker_rate = memory_trip > 0.0 ? real'(env.channels * entries) / entry_trip : 0.0;
+      ceiling = port_rate;
+      bound = "the port rate";
+      if (outstanding_rate < ceiling) begin
+        ceiling = outstanding_rate;
+        bound   = "128 outstanding";
+      end
+      if (tracker_rate < ceiling) begin
+        ceiling = tracker_rate;
+        bound   = "the tracker entries";
+      end
+      reached = ceiling > 0.0 ? 100.0 * served / ceiling : 0.0;
+      $display("single_host_rate: port rate %0.3f lines per cycle", port_rate);
+      $display("single_host_rate: 128 outstanding over a round trip of %0.1f cycles, %0.3f",
+               round_trip, outstanding_rate);
       $display(
-          "single_host_rate: %0.3f lines per cycle, mean round trip %0.1f cycles, ceiling %0.3f",
-          served, round_trip, ceiling);
+          "single_host_rate: %0d tracker entries on each of %0d channels over an entry round trip of %0.1f cycles (memory %0.1f), %0.3f",
+          entries, env.channels, entry_trip, memory_trip, tracker_rate);
+      $display("single_host_rate: %0.3f lines per cycle against a ceiling of %0.3f set by %s",
+               served, ceiling, bound);
       $display("FIGURE single_host_rate %0.1f 97", reached);
-      if (reached < 97.0)
+      if (ceiling <= 0.0) tb_error("single_host_rate: no round trip was measured");
+      else if (reached < 97.0)
         tb_error($sformatf(
                  "single_host_rate: one host alone reached %0.1f%% of its ceiling", reached));
       env.finish("single_host_rate");

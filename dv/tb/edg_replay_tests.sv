@@ -14,6 +14,15 @@ package edg_replay_tests_pkg;
     output bit [511:0] data,
     output int poison
   );
+  import "DPI-C" function void edg_replay_length(
+    input int     channel,
+    input longint length
+  );
+  import "DPI-C" function void edg_replay_begin(input longint cycle);
+  import "DPI-C" function int edg_replay_predict(input longint now);
+  import "DPI-C" function longint edg_replay_commits(input int channel);
+  import "DPI-C" function longint edg_replay_line(input int channel);
+  import "DPI-C" function void edg_replay_record(output bit [127:0] record);
 
   localparam int SEQ_MASK = 'hFFFFFF;
 
@@ -162,6 +171,10 @@ package edg_replay_tests_pkg;
         "replay_reset_mid_run":     replay_reset_mid_run();
         "replay_credit_kinds":      replay_credit_kinds();
         "replay_abort":             replay_abort();
+        "replay_log_slverr":        replay_log_slverr();
+        "replay_log_decerr":        replay_log_decerr();
+        "replay_log_poison":        replay_log_poison();
+        "replay_damaged_spill":     replay_damaged_spill();
         default:                    super.run(name);
       endcase
     endtask
@@ -431,6 +444,7 @@ package edg_replay_tests_pkg;
     task set_lengths(int lengths[4]);
       int value;
       for (int c = 0; c < env.channels; c++) begin
+        edg_replay_length(c, longint'(unsigned'(lengths[c])));
         env.write(rcreg(c, "EDG_CREG_REPLAY_LENGTH"), lengths[c]);
         env.read(rcreg(c, "EDG_CREG_REPLAY_LENGTH"), value);
         if (value != lengths[c])
@@ -452,6 +466,7 @@ package edg_replay_tests_pkg;
       axi_logging = 1'b1;
       env.write(rh("EDG_REG_REPLAY_CTRL"), rh("EDG_REPLAY_CTRL_START_MASK"));
       replay_start_cycle = env.apb.access_cycle;
+      edg_replay_begin(replay_start_cycle + 1);
       replay_status(value);
       if (rfield(value, "EDG_REPLAY_STATUS_REFUSED") != 0 ||
           rfield(value, "EDG_REPLAY_STATUS_DIVERGED") != 0)
@@ -682,18 +697,21 @@ package edg_replay_tests_pkg;
       return (base_seq[channel] + position) & SEQ_MASK;
     endfunction
 
+    // pool line of region line n of a channel
+    function longint region_pool(int channel, longint line);
+      longint channel_line;
+      channel_line = (longint'(trace_base_extent) << (24 - env.channel_bits)) + line;
+      return longint'(edg_pkg::pool_line_of(
+          edg_pkg::CHANNEL_ID_W'(channel), 36'(channel_line), env.channel_bits));
+    endfunction
+
     // the region of one channel as the memory model holds it
     function void read_log(int channel, int lines, output bit [127:0] records[$]);
       records.delete();
       for (int n = 0; n < lines; n++) begin
-        longint     channel_line;
-        longint     pool;
         bit [511:0] data;
         int         poison;
-        channel_line = (longint'(trace_base_extent) << (24 - env.channel_bits)) + n;
-        pool = longint'(edg_pkg::pool_line_of(
-            edg_pkg::CHANNEL_ID_W'(channel), 36'(channel_line), env.channel_bits));
-        edg_mem_peek(pool, data, poison);
+        edg_mem_peek(region_pool(channel, n), data, poison);
         for (int i = 0; i < 4; i++) records.push_back(data[128*i+:128]);
       end
     endfunction
@@ -1632,6 +1650,10 @@ package edg_replay_tests_pkg;
                             $sformatf("channel %0d TRACE_SPILLED", c));
         env.expect_register(rcreg(c, "EDG_CREG_REPLAY_LENGTH"), rh("EDG_REPLAY_LENGTH_RESET"),
                             $sformatf("channel %0d REPLAY_LENGTH", c));
+        env.expect_register(rcreg(c, "EDG_CREG_TRACE_DAMAGED_LO"), rh("EDG_TRACE_DAMAGED_RESET"),
+                            $sformatf("channel %0d TRACE_DAMAGED_LO", c));
+        env.expect_register(rcreg(c, "EDG_CREG_TRACE_DAMAGED_HI"), rh("EDG_TRACE_DAMAGED_RESET"),
+                            $sformatf("channel %0d TRACE_DAMAGED_HI", c));
       end
     endtask
 
@@ -1937,6 +1959,305 @@ package edg_replay_tests_pkg;
                              record_field(records[0], "TIME"), cut_time));
       end
     endfunction
+
+    // failed log beats
+
+    // The captured streams are replayed up to a marked line, with the host that owns the line's
+    // first record held back, so a record of the line presented to the arbiter would wait rather
+    // than be granted. The hold is let go if the channels stall on it for another reason.
+    task replay_to_marked_line(int channel, longint line, bit read_fails, string what);
+      int         diverging;
+      longint     replayed;
+      int         owner;
+      int         owner_index;
+      longint     diverged;
+      longint     reached;
+      longint     start;
+      longint     last;
+      int         presented;
+      int         soon;
+      bit [127:0] expected;
+      edg_mem_config(100, 24, 0, 0);
+      start = cycle_now;
+      while (log_outstanding() != 0 && cycle_now - start < 5000) @(posedge env.ctrl.clk);
+      void'(edg_mem_restore(cycle_now));
+      set_captured_lengths();
+      env.write(hdr("EDG_REG_IRQ_ENABLE"), rh("EDG_IRQ_REPLAY_DIVERGED"));
+      clear_irqs();
+      replay_start();
+
+      diverging = edg_replay_predict(cycle_now);
+      replayed  = edg_replay_commits(channel);
+      if (diverging != channel || edg_replay_line(channel) != line)
+        tb_error($sformatf("%s: the model expects channel %0d to diverge at line %0d, the test marked line %0d of channel %0d",
+                           what, diverging, diverging >= 0 ? edg_replay_line(diverging) : -1, line,
+                           channel));
+      owner       = -1;
+      owner_index = -1;
+      if (replayed < captured[channel].size() &&
+          captured_host[channel].size() == captured[channel].size()) begin
+        owner       = captured_host[channel][replayed];
+        owner_index = captured_index[channel][replayed];
+      end
+      $display("%s: channel %0d region line %0d marked after %0d commit records, host %0d held at request %0d",
+               what, channel, line, replayed, owner, owner_index);
+      for (int h = 0; h < env.hosts; h++) begin
+        env.agent[h].reissue_pause_at = h == owner ? owner_index : -1;
+        env.agent[h].record_stream(cycle_now);
+        env.agent[h].reissue(streams[h], 300, 4, env.agent[h].rsp_credit_permille,
+                             env.agent[h].rsp_credit_target);
+      end
+
+      // the divergence, once every record before the line has been granted
+      diverged = -1;
+      reached  = -1;
+      start    = cycle_now;
+      while (diverged < 0 && cycle_now - start < 200000) begin
+        @(posedge env.ctrl.clk);
+        if (env.ctrl.irq === 1'b1) diverged = cycle_now;
+        else if (reached < 0 && axi_commands[channel].size() >= replayed) reached = cycle_now;
+        if (diverged < 0 && owner >= 0 && env.agent[owner].reissue_pause_at >= 0 &&
+            ((reached >= 0 && cycle_now - reached > 3000) ||
+             cycle_now - (axi_last_cycle > start ? axi_last_cycle : start) > 3000)) begin
+          $display("%s: no divergence with host %0d held, %0d of %0d records presented; host let go",
+                   what, owner, axi_commands[channel].size(), replayed);
+          release_hosts();
+        end
+      end
+      if (diverged < 0) tb_error($sformatf("%s: no divergence", what));
+      $display("%s: interrupt at cycle %0d", what, diverged);
+      env.cycles(40);
+
+      // the records before the line, and none of the line's own, in replay
+      presented = commands_before(channel, diverged, last);
+      soon   = commands_before(channel, diverged + 16, last);
+      if (presented > replayed)
+        tb_error($sformatf("%s: channel %0d presented %0d host commands before the divergence, the lines before the marked one hold %0d",
+                           what, channel, presented, replayed));
+      if (soon < replayed)
+        tb_error($sformatf("%s: channel %0d presented %0d of the %0d commands before the marked line by 16 cycles after the divergence",
+                           what, channel, soon, replayed));
+      for (int i = 0; i < replayed && i < axi_commands[channel].size(); i++)
+      if (!same_command(axi_commands[channel][i], captured[channel][i])) begin
+        tb_error($sformatf("%s: channel %0d command %0d is %s, the log has %s", what, channel, i,
+                           command_text(axi_commands[channel][i]),
+                           command_text(captured[channel][i])));
+        break;
+      end
+      check_live_from(diverged, what);
+
+      // every channel in live mode, every request answered once
+      release_hosts();
+      wait_streams(200000, what);
+      stop_recording();
+      axi_logging = 1'b0;
+      expect_replay_status(0, 1, 0, 0, what);
+      expect_irq(rh("EDG_IRQ_REPLAY_DONE") | rh("EDG_IRQ_REPLAY_DIVERGED") | hdr("EDG_IRQ_MEM_ERROR"),
+                 rh("EDG_IRQ_REPLAY_DIVERGED") | (read_fails ? hdr("EDG_IRQ_MEM_ERROR") : 0), what);
+      if (edg_mem_faults_pending() != 0)
+        tb_error($sformatf("%s: the log read of line %0d of channel %0d was never made", what, line,
+                           channel));
+      if (edg_replay_predict(cycle_now) != diverging)
+        tb_error($sformatf("%s: the log read answers changed the model's divergence", what));
+      edg_replay_record(expected);
+      expect_divergence(expected, what);
+      for (int h = 0; h < env.hosts; h++) begin
+        if (env.agent[h].recorded.size() != streams[h].size())
+          tb_error($sformatf("%s: host %0d sent %0d of its %0d requests", what, h,
+                             env.agent[h].recorded.size(), streams[h].size()));
+        foreach (env.agent[h].recorded[i])
+        if (!env.agent[h].recorded[i].answered) begin
+          tb_error($sformatf("%s: host %0d request %0d was never answered", what, h, i));
+          break;
+        end
+      end
+      env.write(hdr("EDG_REG_IRQ_ENABLE"), hdr("EDG_IRQ_ALL"));
+    endtask
+
+    // a line near the middle of a channel's log, clear of its first and last lines
+    function longint inner_line(int channel, int part, int parts);
+      longint lines;
+      lines = edg_trace_spill_count(channel);
+      if (lines < 4) tb_error($sformatf("channel %0d spilled only %0d lines", channel, lines));
+      return 1 + (lines - 2) * part / parts;
+    endfunction
+
+    task replay_log_slverr();
+      int     channel;
+      longint line;
+      identified_capture(env.hosts == 8 ? 500 : 1500, 300, 4);
+      channel = 1 % env.channels;
+      line    = inner_line(channel, 1, 2);
+      edg_mem_fault(channel, edg_log_address(line), 0, hdr("EDG_AXI_RESP_SLVERR"), 0,
+                    FAULT_DATA_KEEP);
+      replay_to_marked_line(channel, line, 1'b1, "SLVERR on a log read");
+      env.finish("replay_log_slverr");
+    endtask
+
+    // zero data would decode as padding and start records would be skipped
+    task replay_log_decerr();
+      int     channel;
+      longint line;
+      identified_capture(env.hosts == 8 ? 500 : 1500, 300, 4);
+      channel = 0;
+      line    = inner_line(channel, 1, 3);
+      edg_mem_fault(channel, edg_log_address(line), 0, hdr("EDG_AXI_RESP_DECERR"), 0,
+                    FAULT_DATA_ZERO);
+      replay_to_marked_line(channel, line, 1'b1, "DECERR with zero data");
+      channel = env.channels - 1;
+      line    = inner_line(channel, 2, 3);
+      edg_mem_fault(channel, edg_log_address(line), 0, hdr("EDG_AXI_RESP_DECERR"), 0,
+                    FAULT_DATA_START);
+      replay_to_marked_line(channel, line, 1'b1, "DECERR with start records");
+      env.finish("replay_log_decerr");
+    endtask
+
+    task replay_log_poison();
+      int     channel;
+      longint line;
+      identified_capture(env.hosts == 8 ? 500 : 1500, 300, 4);
+      channel = 2 % env.channels;
+      line    = inner_line(channel, 3, 5);
+      edg_mem_fault(channel, edg_log_address(line), 0, hdr("EDG_AXI_RESP_OKAY"), 1,
+                    FAULT_DATA_KEEP);
+      replay_to_marked_line(channel, line, 1'b1, "poison on a log read");
+      replay_done_before_mark(0, 3, "poison past REPLAY_LENGTH");
+      env.finish("replay_log_poison");
+    endtask
+
+    // a channel whose REPLAY_LENGTH ends before its marked line is done and raises no divergence,
+    // although the read ahead has already marked the line
+    task replay_done_before_mark(int channel, longint line, string what);
+      int         lengths[4];
+      int         value;
+      longint     start;
+      bit [127:0] expected;
+      edg_mem_config(100, 24, 0, 0);
+      start = cycle_now;
+      while (log_outstanding() != 0 && cycle_now - start < 5000) @(posedge env.ctrl.clk);
+      void'(edg_mem_restore(cycle_now));
+      edg_mem_fault(channel, edg_log_address(line), 0, hdr("EDG_AXI_RESP_OKAY"), 1,
+                    FAULT_DATA_KEEP);
+
+      // the commits before the marked line, from the model with every length in force
+      set_captured_lengths();
+      edg_replay_begin(cycle_now);
+      void'(edg_replay_predict(cycle_now));
+      if (edg_replay_line(channel) != line)
+        tb_error($sformatf("%s: the model does not reach line %0d of channel %0d", what, line,
+                           channel));
+      for (int c = 0; c < 4; c++) lengths[c] = c < env.channels ? captured[c].size() : 0;
+      lengths[channel] = int'(edg_replay_commits(channel));
+      set_lengths(lengths);
+      clear_irqs();
+      replay_start();
+      if (edg_replay_predict(cycle_now) != -1)
+        tb_error($sformatf("%s: the model still expects a divergence", what));
+      $display("%s: channel %0d replays %0d commit records and line %0d is poisoned", what, channel,
+               lengths[channel], line);
+      for (int h = 0; h < env.hosts; h++) begin
+        env.agent[h].reissue_pause_at = -1;
+        env.agent[h].record_stream(cycle_now);
+        env.agent[h].reissue(streams[h], 300, 4, env.agent[h].rsp_credit_permille,
+                             env.agent[h].rsp_credit_target);
+      end
+      wait_streams(200000, what);
+      wait_replay_end(20000, value);
+      stop_recording();
+      axi_logging = 1'b0;
+      expect_replay_status(0, 0, 1, 0, what);
+      expect_irq(rh("EDG_IRQ_REPLAY_DONE") | rh("EDG_IRQ_REPLAY_DIVERGED") | hdr("EDG_IRQ_MEM_ERROR"),
+                 rh("EDG_IRQ_REPLAY_DONE") | hdr("EDG_IRQ_MEM_ERROR"), what);
+      if (edg_mem_faults_pending() != 0)
+        tb_error($sformatf("%s: line %0d of channel %0d was never read", what, line, channel));
+      edg_replay_record(expected);
+      expect_divergence(expected, what);
+
+      // each channel's replayed commands as logged, the shortened one live after its last
+      for (int c = 0; c < env.channels; c++) begin
+        if (c != channel && axi_commands[c].size() != captured[c].size())
+          tb_error($sformatf("%s: channel %0d presented %0d host commands, the capture had %0d", what,
+                             c, axi_commands[c].size(), captured[c].size()));
+        for (int i = 0; i < lengths[c] && i < axi_commands[c].size(); i++)
+        if (!same_command(axi_commands[c][i], captured[c][i])) begin
+          tb_error($sformatf("%s: channel %0d command %0d is %s, the log has %s", what, c, i,
+                             command_text(axi_commands[c][i]), command_text(captured[c][i])));
+          break;
+        end
+      end
+      for (int h = 0; h < env.hosts; h++)
+      foreach (env.agent[h].recorded[i])
+      if (!env.agent[h].recorded[i].answered) begin
+        tb_error($sformatf("%s: host %0d request %0d was never answered", what, h, i));
+        break;
+      end
+    endtask
+
+    // the second of two captures of the same streams loses one spill write, and memory keeps the
+    // first capture's line there
+    task replay_damaged_spill();
+      int           channel;
+      int           gap_permille;
+      int           gap_most;
+      int           poison;
+      int           reordered;
+      longint       line;
+      bit   [511:0] first_data;
+      bit   [511:0] second_data;
+      bit   [511:0] held;
+      axi_command_t first_capture[4][$];
+      edg_mem_config(100, 24, 150, 150);
+      env.bring_up();
+      trace_setup();
+      make_streams(env.hosts == 8 ? 500 : 1500, 400, 300, 1'b0, 1'b1);
+
+      timing_seed(0, gap_permille, gap_most);
+      capture_streams(gap_permille, gap_most, 200000);
+      check_damage("first capture");
+      channel = 1 % env.channels;
+      line    = inner_line(channel, 1, 2);
+      edg_mem_peek(region_pool(channel, line), first_data, poison);
+      for (int c = 0; c < env.channels; c++) first_capture[c] = captured[c];
+
+      void'(edg_mem_restore(cycle_now));
+      timing_seed(1, gap_permille, gap_most);
+      edg_mem_fault(channel, edg_log_address(line), 1, hdr("EDG_AXI_RESP_SLVERR"), 0,
+                    FAULT_DATA_KEEP);
+      clear_irqs();
+      capture_streams(gap_permille, gap_most, 200000);
+      match_owners();
+      if (edg_mem_faults_pending() != 0)
+        tb_error($sformatf("second capture: region line %0d of channel %0d was never spilled", line,
+                           channel));
+      if (edg_trace_damaged_line(channel, cycle_now) != line)
+        tb_error($sformatf("second capture: the model holds line %0d of channel %0d, not %0d",
+                           edg_trace_damaged_line(channel, cycle_now), channel, line));
+      check_damage("second capture");
+      expect_irq(hdr("EDG_IRQ_MEM_ERROR"), hdr("EDG_IRQ_MEM_ERROR"), "failed spill write");
+
+      // memory still holds the first capture's line, which the second would have replaced
+      edg_mem_peek(region_pool(channel, line), held, poison);
+      if (edg_trace_spilled_line(channel, line, second_data) == 0)
+        tb_error($sformatf("second capture: no spill data of line %0d", line));
+      if (held != first_data)
+        tb_error($sformatf("region line %0d of channel %0d changed under a failed spill write", line,
+                           channel));
+      if (held == second_data)
+        tb_error($sformatf("both captures spilled the same line %0d, so the replay cannot tell them apart",
+                           line));
+      reordered = 0;
+      for (int c = 0; c < env.channels; c++)
+      for (int i = 0; i < captured[c].size() && i < first_capture[c].size(); i++)
+      if (!same_command(captured[c][i], first_capture[c][i])) begin
+        reordered++;
+        break;
+      end
+      $display("the timing seeds changed the commit order on %0d of %0d channels", reordered,
+               env.channels);
+
+      replay_to_marked_line(channel, line, 1'b0, "replay over a damaged line");
+      env.finish("replay_damaged_spill");
+    endtask
   endclass
 
 endpackage

@@ -65,6 +65,21 @@ package edg_tb_pkg;
     input longint pool,
     input int kind
   );
+  import "DPI-C" function void edg_mem_fault(
+    input int channel,
+    input longint address,
+    input int write,
+    input int resp,
+    input int poison,
+    input int data_mode
+  );
+  import "DPI-C" function int edg_mem_faults_pending();
+  import "DPI-C" function void edg_mem_round_trip_restart(input int channel);
+  import "DPI-C" function real edg_mem_round_trip_mean(input int channel);
+  import "DPI-C" function int edg_tracker_host_most(
+    input int trackers,
+    input int hosts
+  );
   import "DPI-C" function int edg_model_errors();
   import "DPI-C" function int edg_model_ext_begin(
     input int cmd,
@@ -207,6 +222,11 @@ package edg_tb_pkg;
   localparam int INJECT_DECERR = 2;
   localparam int INJECT_POISON = 3;
   localparam int INJECT_EXOKAY = 4;
+
+  // data of a chosen read answered by edg_mem_fault
+  localparam int FAULT_DATA_KEEP = 0;
+  localparam int FAULT_DATA_ZERO = 1;
+  localparam int FAULT_DATA_START = 2;
 
   // memory-side counters kept by the model
   localparam int COUNT_READS = 0;

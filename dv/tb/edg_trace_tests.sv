@@ -53,6 +53,23 @@ package edg_trace_tests_pkg;
   import "DPI-C" function int edg_trace_urgent_reset(input int records);
   import "DPI-C" function int edg_log_reserve_reset(input int trackers);
   import "DPI-C" function int edg_trace_ring_lines(input int records);
+  import "DPI-C" function int edg_trace_damage_seen(
+    input int     channel,
+    input int     low,
+    input longint low_cycle,
+    input int     high,
+    input longint high_cycle
+  );
+  import "DPI-C" function longint edg_trace_damaged_line(
+    input int     channel,
+    input longint now
+  );
+  import "DPI-C" function longint edg_log_address(input longint line);
+  import "DPI-C" function int edg_trace_spilled_line(
+    input  int             channel,
+    input  longint         line,
+    output bit     [511:0] data
+  );
 
   // results of a capture check, per channel
   localparam int RESULT_COMMITS = 0;
@@ -75,6 +92,9 @@ package edg_trace_tests_pkg;
   localparam int INDEX_TRIGGER = 7;
   localparam int POOL_TRIGGER = 100;
   localparam longint TIME_WRAP = longint'(1) << 48;
+
+  // cycles after which a change of TRACE_DAMAGED must show, as the model allows
+  localparam int DAMAGE_SETTLE = 16;
 
   class edg_trace_tests extends edg_pool_tests;
 
@@ -111,6 +131,7 @@ package edg_trace_tests_pkg;
         "trace_arm_refused":          trace_arm_refused();
         "trace_reset_mid_capture":    trace_reset_mid_capture();
         "trace_logging_cost":         trace_logging_cost();
+        "trace_damaged_kept":         trace_damaged_kept();
         default:                      super.run(name);
       endcase
     endtask
@@ -315,6 +336,27 @@ package edg_trace_tests_pkg;
         tb_error($sformatf("%s: the capture check found %0d errors", what, errors));
         for (int c = 0; c < env.channels; c++) edg_trace_dump(c, 12);
       end
+    endtask
+
+    // TRACE_STATUS.damaged and every channel's TRACE_DAMAGED against the model
+    task check_damage(string what);
+      int     status;
+      int     low;
+      int     high;
+      longint low_cycle;
+      string  lines;
+      read_status(status);
+      lines = "";
+      for (int c = 0; c < env.channels; c++) begin
+        env.read(env.creg(c, "EDG_CREG_TRACE_DAMAGED_LO"), low);
+        low_cycle = env.apb.access_cycle - 1;
+        env.read(env.creg(c, "EDG_CREG_TRACE_DAMAGED_HI"), high);
+        if (edg_trace_damage_seen(c, low, low_cycle, high, env.apb.access_cycle - 1) != 0)
+          tb_error($sformatf("%s: channel %0d TRACE_DAMAGED_HI 0x%08x LO 0x%08x, the model holds line %0d",
+                             what, c, high, low, edg_trace_damaged_line(c, cycle_now)));
+        lines = {lines, $sformatf(" %0d", edg_trace_damaged_line(c, cycle_now))};
+      end
+      $display("%s: TRACE_STATUS 0x%03x, damaged line by channel%s", what, status, lines);
     endtask
 
     function longint total_commits();
@@ -1232,6 +1274,123 @@ package edg_trace_tests_pkg;
                  triggered_cost
                  ));
       env.finish("trace_logging_cost");
+    endtask
+
+    // a failed spill write marks its line, an arm stopped before its start keeps the mark, and the
+    // next start clears it
+    task trace_damaged_kept();
+      int     last;
+      int     channel;
+      int     status;
+      int     irq;
+      longint line;
+      longint start;
+      capture_bring_up();
+      last    = env.hosts - 1;
+      channel = env.channels - 1;
+      line    = 2;
+
+      // two spill writes of one channel answered with errors, the lower line first
+      background(last, 1'b1);
+      edg_mem_fault(channel, edg_log_address(line), 1, hdr("EDG_AXI_RESP_DECERR"), 0,
+                    FAULT_DATA_KEEP);
+      edg_mem_fault(channel, edg_log_address(line + 3), 1, hdr("EDG_AXI_RESP_SLVERR"), 0,
+                    FAULT_DATA_KEEP);
+      trace_arm(1'b1, "damaged capture");
+      env.cycles(4000);
+      trace_stop();
+      trace_wait_stopped(40000, "damaged capture");
+      quiesce();
+      trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), "damaged capture");
+      if (edg_mem_faults_pending() != 0)
+        tb_error($sformatf(
+                 "damaged capture: channel %0d never spilled region lines %0d and %0d",
+                 channel,
+                 line,
+                 line + 3
+                 ));
+      if (edg_trace_damaged_line(channel, cycle_now) != line)
+        tb_error($sformatf(
+                 "damaged capture: the model holds line %0d of channel %0d, not %0d",
+                 edg_trace_damaged_line(
+                     channel, cycle_now
+                 ),
+                 channel,
+                 line
+                 ));
+      check_damage("damaged capture");
+      env.read(hdr("EDG_REG_IRQ_STATUS"), irq);
+      if ((irq & hdr("EDG_IRQ_MEM_ERROR")) == 0)
+        tb_error("damaged capture: IRQ_STATUS.mem_error is clear after failed spill writes");
+      env.write(hdr("EDG_REG_IRQ_STATUS"), hdr("EDG_IRQ_MEM_ERROR"));
+
+      // an arm on a silent host, stopped before its start
+      capture_defaults();
+      trace_mode = mode(1'b0, 1'b1, 1'b0, 1'b0);
+      trace_host_mask = 1 << last;
+      trace_arm(1'b1, "arm on a silent host");
+      env.cycles(300);
+      check_damage("armed on a silent host");
+      trace_stop();
+      trace_wait_stopped(100, "stop before the start");
+      check_damage("stop before the start");
+      quiesce();
+      trace_verify(1'b0, hdr("EDG_STOP_COMMAND"), "stop before the start");
+      if (edg_trace_damaged_line(channel, cycle_now) != line)
+        tb_error("stop before the start: the model no longer holds the damaged line");
+
+      // the mark stays while armed and clears at the start that the silent host triggers
+      background(last, 1'b1);
+      capture_defaults();
+      trace_mode = mode(1'b0, 1'b1, 1'b0, 1'b0);
+      trace_host_mask = 1 << last;
+      trace_arm(1'b1, "host trigger after a damaged capture");
+      env.cycles(300);
+      check_damage("armed again");
+      env.agent[last].push(OP_WR, env.line_on(last, INDEX_PRIVATE_A, 'h55, 0));
+      start = cycle_now;
+      do begin
+        read_status(status);
+        if (cycle_now - start > 400) begin
+          tb_error($sformatf("host trigger: TRACE_STATUS 0x%03x, no start", status));
+          break;
+        end
+      end while (!status_bit(
+          status, "CAPTURING"
+      ));
+      env.cycles(DAMAGE_SETTLE);
+      check_damage("capture started");
+      if (edg_trace_damaged_line(channel, cycle_now) != -1)
+        tb_error("capture started: the model still holds a damaged line");
+      env.cycles(2000);
+      trace_stop();
+      trace_wait_stopped(40000, "clean capture");
+      quiesce();
+      trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), "clean capture");
+      expect_cause(hdr("EDG_TRIGGER_HOST"), "clean capture");
+      check_damage("clean capture");
+
+      // another damaged capture, then a reset, which clears the mark too
+      edg_mem_fault(channel, edg_log_address(line), 1, hdr("EDG_AXI_RESP_SLVERR"), 0,
+                    FAULT_DATA_KEEP);
+      background(last, 1'b1);
+      capture_defaults();
+      trace_arm(1'b1, "damaged capture before reset");
+      env.cycles(1500);
+      trace_stop();
+      trace_wait_stopped(40000, "damaged capture before reset");
+      quiesce();
+      trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), "damaged capture before reset");
+      check_damage("damaged capture before reset");
+      if (edg_trace_damaged_line(channel, cycle_now) != line)
+        tb_error("damaged capture before reset: the model holds no damaged line");
+      env.reset(8);
+      env.end_reset();
+      check_damage("after reset");
+      env.write(hdr("EDG_REG_IRQ_ENABLE"), hdr("EDG_IRQ_ALL"));
+      env.wait_init();
+      env.standard_map();
+      env.finish("trace_damaged_kept");
     endtask
   endclass
 

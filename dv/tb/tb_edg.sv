@@ -8,6 +8,7 @@ module tb_edg
   import edg_pool_tests_pkg::*;
   import edg_trace_tests_pkg::*;
   import edg_replay_tests_pkg::*;
+  import edg_capture_rule_tests_pkg::*;
 #(
     parameter int NUM_HOSTS = 8,
     parameter int NUM_CHANNELS = 4,
@@ -78,12 +79,17 @@ module tb_edg
   wire [NUM_CHANNELS-1:0]                   rlast;
   wire [NUM_CHANNELS-1:0]                   ruser;
 
-  edg_top #(
+  // a netlist has the sizes of its build and no parameters
+  edg_top
+`ifndef EDG_GATE_LEVEL
+  #(
       .NUM_HOSTS(NUM_HOSTS),
       .NUM_CHANNELS(NUM_CHANNELS),
       .TRACKERS(TRACKERS),
       .LOG_RECORDS(LOG_RECORDS)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst_n(ctrl.rst_n),
       .host_pool_req_valid_i(req_valid),
@@ -148,6 +154,7 @@ module tb_edg
       .apb_pslverr_o(apb.pslverr),
       .pool_irq_o(ctrl.irq)
   );
+  edg_coverage #(.NUM_HOSTS(NUM_HOSTS), .NUM_CHANNELS(NUM_CHANNELS)) coverage (.rst_n(ctrl.rst_n), .*);
 
   virtual edg_host_if host_vif[NUM_HOSTS];
 
@@ -249,7 +256,7 @@ module tb_edg
   end
 
   edg_env        env;
-  edg_replay_tests tests;
+  edg_capture_rule_tests tests;
 
   // cycle count, watchdog, model errors
   longint        cycle_limit;
