@@ -28,9 +28,11 @@ UNIT_BENCHES := \
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gates.mk
 
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model mutants coverage coverage-build synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model mutants coverage coverage-build formal synth pnr pnr-units pnr-gates clean
 
 all: ci
 
@@ -100,35 +102,81 @@ model:
 synth:
 	$(SYNTH_RECIPE)
 
+# SymbiYosys proofs at the formal build's sizes
+formal:
+	python3 dv/formal/run_formal.py --out $(BUILD_DIR)/formal --jobs $(JOBS)
+
+# layout of the small build unit by unit, then the gate-level checks, outside CI
+pnr: pnr-units pnr-gates
+
+pnr-units:
+	$(PNR_RECIPE)
+
+pnr-gates:
+	$(GATES_RECIPE)
+
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)
 
-# line and branch coverage: Verilator runs the same testbench and test list
+# line and branch coverage of both builds, with the cover points of the test plan
 COVERAGE_DIR := $(BUILD_DIR)/coverage
-VERILATOR_COVERAGE_FLAGS := --binary --assert --timing --coverage-line --coverage-user \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
-
 COVERAGE_BUILDS ?= $(BUILDS)
+COVERAGE_THRESHOLD := 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+
+# The two testbenches are verilated side by side and compiled from one pool of JOBS jobs. Slow
+# code is compiled without optimization, because each build's table of coverage points is one
+# function of tens of thousands of statements, which takes gcc many minutes at -O1.
+COVERAGE_HALF_JOBS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+VERILATOR_COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --verilate-jobs $(COVERAGE_HALF_JOBS) --output-groups $(JOBS)
+VERILATOR_COVERAGE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 coverage-build:
-	@mkdir -p $(COVERAGE_DIR)/runs
-	@for build in $(COVERAGE_BUILDS); do \
-	  params="$(LARGE_PARAMS)"; [ $$build = small ] && params="$(SMALL_PARAMS)"; \
-	  echo "coverage: building the $$build testbench"; \
-	  verilator $(VERILATOR_COVERAGE_FLAGS) --top-module tb_edg -f dv/tb/tb.f -f rtl/checkers.f \
-	    $(TB_C_SOURCES) -CFLAGS "-O1 -I$(CURDIR)/include" $$(for p in $$params; do echo -G$$p; done) \
-	    -Mdir $(COVERAGE_DIR)/$$build -o tb > $(COVERAGE_DIR)/$$build.build.log 2>&1 \
-	    || { tail -20 $(COVERAGE_DIR)/$$build.build.log; exit 1; }; \
-	done
+	@mkdir -p $(COVERAGE_DIR)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix coverage-testbench-,$(COVERAGE_BUILDS))
 
+coverage-testbench-%:
+	@params="$(LARGE_PARAMS)"; [ $* = small ] && params="$(SMALL_PARAMS)"; \
+	[ $* = large ] || [ $* = small ] || { echo "coverage: no build named $*"; exit 1; }; \
+	log=$(COVERAGE_DIR)/$*.build.log; times=$(COVERAGE_DIR)/$*.build.seconds; rm -f $$times; \
+	echo "coverage: building the $* testbench"; \
+	TIMEFORMAT="%0R %0U %0S"; \
+	{ time { verilator $(VERILATOR_COVERAGE_FLAGS) --top-module tb_edg -f dv/tb/tb.f -f rtl/checkers.f \
+	    $(TB_C_SOURCES) -CFLAGS "-I$(CURDIR)/include" $$(for p in $$params; do echo -G$$p; done) \
+	    -Mdir $(COVERAGE_DIR)/$* -o tb && \
+	  $(MAKE) -C $(COVERAGE_DIR)/$* -f Vtb_edg.mk $(VERILATOR_COVERAGE_MAKE); } > $$log 2>&1; } 2> $$times \
+	  || { tail -20 $$log; echo "coverage: the $* testbench did not build, see $$log"; exit 1; }; \
+	read -r wall user system < $$times || true; \
+	case "$${wall:-x}$${user:-x}$${system:-x}" in *[!0-9]*) echo "coverage: no build time in $$times"; exit 1;; esac; \
+	echo "$$wall $$((user + system))" > $$times; \
+	echo "coverage: $* testbench built in $$wall s, $$((user + system)) s of processor time"
+
+# The longest runs start first, so that none of them is left running alone at the end. A failed
+# run still leaves the report, and fails the target after it.
 coverage: coverage-build
-	python3 dv/run_tests.py --list dv/tests/list.txt --known dv/tests/known_failures.txt \
+	@rm -rf $(COVERAGE_DIR)/runs
+	@mkdir -p $(COVERAGE_DIR)/runs
+	@sort -k4,4nr dv/tests/list.txt > $(COVERAGE_DIR)/list.txt
+	@status=0; start=$$(date +%s); \
+	python3 dv/run_tests.py --list $(COVERAGE_DIR)/list.txt --known dv/tests/known_failures.txt \
 	  --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --only '$(ONLY)' \
 	  --template='$(COVERAGE_DIR)/{build}/tb {plusargs} +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/runs/{name}.{build}.{seed}.dat' \
 	  --param-format='' --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)' \
-	  --select-builds '$(COVERAGE_BUILDS)'
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/runs/*.dat
-	python3 dv/coverage_report.py $(COVERAGE_DIR)/merged.dat --source rtl --out $(COVERAGE_DIR)/report.txt
+	  --select-builds '$(COVERAGE_BUILDS)' || status=1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "coverage: the runs took $$seconds s on $(JOBS) jobs"; \
+	for build in $(COVERAGE_BUILDS); do \
+	  verilator_coverage --write $(COVERAGE_DIR)/$$build.dat $(COVERAGE_DIR)/runs/*.$$build.*.dat; \
+	done; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_BUILDS:%=$(COVERAGE_DIR)/%.dat); \
+	python3 dv/coverage_report.py $(COVERAGE_DIR)/merged.dat \
+	  $(foreach build,$(COVERAGE_BUILDS),--build $(build) $(COVERAGE_DIR)/$(build).dat $(COVERAGE_DIR)/$(build).build.seconds) \
+	  --run-seconds $$seconds --exclusions $(COVERAGE_EXCLUSIONS) --plan doc/test_plan.rst \
+	  --runs $(COVERAGE_DIR)/runs --threshold $(COVERAGE_THRESHOLD) --out $(COVERAGE_DIR)/report.txt \
+	  || status=1; \
+	exit $$status
