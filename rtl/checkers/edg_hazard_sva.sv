@@ -206,6 +206,21 @@ module edg_hazard_sva
     end
   end
 
+  // an entry of a line issues only once every entry of its line committed before it completed
+  logic issue_passes_line;
+
+  always_comb begin
+    issue_passes_line = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (issue_fire && entry_valid_q[i] &&
+          (INDEX_W'(i) != hazard_tracker_issue_o.entry[INDEX_W-1:0]) &&
+          (entry_line_q[i] == hazard_tracker_issue_o.line) &&
+          (commit_number_q[i] < commit_number_q[hazard_tracker_issue_o.entry[INDEX_W-1:0]])) begin
+        issue_passes_line = 1'b1;
+      end
+    end
+  end
+
   // inputs
   a_grant_entry_range :
   assert property (@(posedge clk) disable iff (checker_off)
@@ -318,6 +333,9 @@ module edg_hazard_sva
 
   a_issue_line_exclusive :
   assert property (@(posedge clk) disable iff (checker_off) !line_issued_twice);
+
+  a_issue_line_order :
+  assert property (@(posedge clk) disable iff (checker_off) !issue_passes_line);
 
   a_issue_stable :
   assert property (@(posedge clk) disable iff (checker_off)

@@ -21,6 +21,7 @@ module edg_ingress_sva
     input queue_head_t    [NUM_CHANNELS-1:0] ingress_arbiter_head_o,
     input logic           [NUM_CHANNELS-1:0] arbiter_ingress_pop_i,
     input logic                              error_valid,
+    input logic           [       TAG_W-1:0] error_tag,
     input logic                              response_ingress_error_pop_i,
     input tag_release_t                      response_ingress_release_i,
     input logic                              ingress_fatal_o,
@@ -153,6 +154,34 @@ module edg_ingress_sva
   assert property ((enqueue_i4 || drop_i4) |-> in_flight_q[decode_tag_i4]);
   a_accept_not_in_flight :
   assert property (accept_i1 |-> !in_flight_q[accept_tag_i1]);
+
+  // A tag is owned from its enqueue or drop to its release, so the host never has two requests
+  // with one tag past decode and every release answers one of them.
+  logic [TAGS-1:0] owned_q;
+  logic [NUM_CHANNELS-1:0] pop_owned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      if (response_ingress_release_i.valid) owned_q[response_ingress_release_i.tag] <= 1'b0;
+      if (enqueue_i4 || drop_i4) owned_q[decode_tag_i4] <= 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pop_owned
+    assign pop_owned[c] = !arbiter_ingress_pop_i[c] ||
+        owned_q[ingress_arbiter_head_o[c].header.tag];
+  end
+
+  a_enqueue_tag_unique :
+  assert property ((enqueue_i4 || drop_i4) |-> !owned_q[decode_tag_i4] && tag_busy_q[decode_tag_i4]);
+  a_release_owned :
+  assert property (response_ingress_release_i.valid |-> owned_q[response_ingress_release_i.tag]);
+  a_pop_owned :
+  assert property (&pop_owned);
+  a_error_pop_owned :
+  assert property (response_ingress_error_pop_i |-> owned_q[error_tag]);
 
   // lookup handshake with the extent table
   a_no_lookup_in_stall :
@@ -327,6 +356,7 @@ bind edg_ingress edg_ingress_sva #(
     .ingress_arbiter_head_o        (ingress_arbiter_head_o),
     .arbiter_ingress_pop_i         (arbiter_ingress_pop_i),
     .error_valid                   (ingress_response_error_o.valid),
+    .error_tag                     (ingress_response_error_o.tag),
     .response_ingress_error_pop_i  (response_ingress_error_pop_i),
     .response_ingress_release_i    (response_ingress_release_i),
     .ingress_fatal_o               (ingress_fatal_o),

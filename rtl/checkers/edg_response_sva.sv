@@ -8,11 +8,13 @@ module edg_response_sva
 
     // staging
     input logic [NUM_CHANNELS-1:0] stage_push,
+    input response_t [NUM_CHANNELS-1:0] tracker_response_i,
     input logic [NUM_CHANNELS-1:0] stage_pop,
     input logic [NUM_CHANNELS-1:0] response_tracker_credit_o,
 
     // error queue and release
     input logic         ingress_error_valid,
+    input logic [TAG_W-1:0] ingress_error_tag,
     input logic         response_ingress_error_pop_o,
     input tag_release_t response_ingress_release_o,
     input logic         ingress_fatal_i,
@@ -88,6 +90,48 @@ module edg_response_sva
   a_error_pop_valid :
   assert property (response_ingress_error_pop_o |-> ingress_error_valid);
 
+  // A tag is answered from its staging push or error pop to its release, once at a time, so a
+  // request is never answered twice.
+  logic [TAGS-1:0] answering_q;
+  logic [TAGS-1:0] answer_set;
+  logic [NUM_CHANNELS-1:0] push_fresh;
+  logic push_apart;
+
+  always_comb begin
+    answer_set = '0;
+    push_apart = 1'b1;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      push_fresh[c] = !stage_push[c] || !answering_q[tracker_response_i[c].tag];
+      if (stage_push[c]) begin
+        if (answer_set[tracker_response_i[c].tag]) push_apart = 1'b0;
+        answer_set[tracker_response_i[c].tag] = 1'b1;
+      end
+    end
+    if (response_ingress_error_pop_o) begin
+      if (answer_set[ingress_error_tag]) push_apart = 1'b0;
+      answer_set[ingress_error_tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answering_q <= '0;
+    end else begin
+      answering_q <= (answering_q & ~(response_ingress_release_o.valid ?
+          (TAGS'(1) << response_ingress_release_o.tag) : '0)) | answer_set;
+    end
+  end
+
+  a_push_tag_unique :
+  assert property (&push_fresh);
+  a_answer_apart :
+  assert property (push_apart);
+  a_error_tag_unique :
+  assert property (response_ingress_error_pop_o |-> !answering_q[ingress_error_tag]);
+  a_release_answering :
+  assert property (response_ingress_release_o.valid |->
+      answering_q[response_ingress_release_o.tag]);
+
   // an overflow report always follows a credit pulse, also in the first cycle after reset
   a_overflow_after_pulse :
   assert property (response_ingress_credit_overflow_o |-> $past(host_pool_rsp_credit_i));
@@ -100,9 +144,11 @@ bind edg_response_host edg_response_sva #(
     .clk                               (clk),
     .rst_n                             (rst_n),
     .stage_push                        (stage_push),
+    .tracker_response_i                (tracker_response_i),
     .stage_pop                         (stage_pop),
     .response_tracker_credit_o         (response_tracker_credit_o),
     .ingress_error_valid               (ingress_response_error_i.valid),
+    .ingress_error_tag                 (ingress_response_error_i.tag),
     .response_ingress_error_pop_o      (response_ingress_error_pop_o),
     .response_ingress_release_o        (response_ingress_release_o),
     .ingress_fatal_i                   (ingress_fatal_i),

@@ -409,6 +409,83 @@ module edg_tracker_sva
   a_one_response :
   assert property (move_free |-> allocated_q[move_free_entry] && completed_q[move_free_entry]);
 
+  // No two live host entries answer one host and tag, so each granted request is answered once.
+  logic [TRACKERS-1:0] host_live_q;
+  logic [REQUESTER_ID_W-1:0] live_requester_q[TRACKERS];
+  logic [TAG_W-1:0] live_tag_q[TRACKERS];
+  logic grant_tag_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_live_q <= '0;
+    end else begin
+      if (move_free) host_live_q[move_free_entry] <= 1'b0;
+      if (arbiter_tracker_grant_i.valid) begin
+        host_live_q[grant_entry] <= arbiter_tracker_grant_i.requester < REQUESTER_ID_W'(NUM_HOSTS);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arbiter_tracker_grant_i.valid) begin
+      live_requester_q[grant_entry] <= arbiter_tracker_grant_i.requester;
+      live_tag_q[grant_entry] <= arbiter_tracker_grant_i.header.tag;
+    end
+  end
+
+  always_comb begin
+    grant_tag_taken = 1'b0;
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      if (host_live_q[e] && (live_requester_q[e] == arbiter_tracker_grant_i.requester) &&
+          (live_tag_q[e] == arbiter_tracker_grant_i.header.tag)) begin
+        grant_tag_taken = 1'b1;
+      end
+    end
+  end
+
+  a_entry_tag_unique :
+  assert property (arbiter_tracker_grant_i.valid &&
+      (arbiter_tracker_grant_i.requester < REQUESTER_ID_W'(NUM_HOSTS)) |-> !grant_tag_taken);
+
+  // commands go to AR or AW in the order the hazard unit issued them
+  logic [31:0] issue_count_q;
+  logic [31:0] issue_number_q[TRACKERS];
+  logic [TRACKERS-1:0] waiting_axi_q;
+  logic command_passes;
+  logic [ENTRY_W-1:0] command_entry;
+
+  assign command_entry = ar_take ? ar_entry : aw_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_count_q <= '0;
+      waiting_axi_q <= '0;
+    end else begin
+      if (issue_take) issue_count_q <= issue_count_q + 1'b1;
+      if (ar_take || aw_take) waiting_axi_q[command_entry] <= 1'b0;
+      if (issue_take) waiting_axi_q[issue_entry] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_take) issue_number_q[issue_entry] <= issue_count_q;
+  end
+
+  always_comb begin
+    command_passes = 1'b0;
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      if ((ar_take || aw_take) && waiting_axi_q[e] && (ENTRY_W'(e) != command_entry) &&
+          (issue_number_q[e] < issue_number_q[command_entry])) begin
+        command_passes = 1'b1;
+      end
+    end
+  end
+
+  a_command_issued :
+  assert property ((ar_take || aw_take) |-> waiting_axi_q[command_entry]);
+  a_command_order :
+  assert property (!command_passes);
+
 endmodule
 
 bind edg_tracker edg_tracker_sva #(

@@ -1,0 +1,172 @@
+module edg_wait_bound
+  import edg_pkg::*;
+#(
+    parameter  int unsigned NUM_HOSTS  = 2,
+    localparam int unsigned REQUESTERS = NUM_HOSTS + 1,
+    localparam int unsigned DEFICIT_W  = WEIGHT_W + 1
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [REQUESTERS-1:0]                pick_candidate,
+    input logic [REQUESTERS-1:0]                first_class_q,
+    input logic [REQUESTERS-1:0]                pick,
+    input logic                                 pick_valid,
+    input logic                                 second_pick,
+    input logic [REQUESTERS-1:0][ WEIGHT_W-1:0] weight,
+    input logic [REQUESTERS-1:0][DEFICIT_W-1:0] deficit,
+    input logic [REQUESTERS-1:0]                turn_pointer,
+    input logic                                 turn_active,
+    input logic [REQUESTERS-1:0]                first_pointer
+);
+
+  localparam int unsigned COUNT_W = WEIGHT_W + 4;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic int unsigned index_of(input logic [REQUESTERS-1:0] onehot);
+    int unsigned index;
+    index = 0;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (onehot[r]) index = r;
+    end
+    return index;
+  endfunction
+
+  // q lies in the cyclic range from start up to, not including, stop
+  function automatic logic in_range(input int unsigned start, input int unsigned stop,
+                                    input int unsigned q);
+    if (start <= stop) return (q >= start) && (q < stop);
+    return (q >= start) || (q < stop);
+  endfunction
+
+  function automatic count_t quanta(input logic [WEIGHT_W-1:0] w);
+    return (w == '0) ? '0 : {count_t'(w), 1'b0} - 1'b1;
+  endfunction
+
+  // pointers
+  int unsigned turn_index;
+  int unsigned first_index;
+
+  assign turn_index  = index_of(turn_pointer);
+  assign first_index = index_of(first_pointer);
+
+  // grants a requester can still take before the pointer passes it
+  count_t [REQUESTERS-1:0] remaining;
+
+  always_comb begin
+    for (int unsigned q = 0; q < REQUESTERS; q++) begin
+      count_t topped;
+      topped = count_t'(deficit[q]) + count_t'(weight[q]);
+      if (weight[q] == '0) begin
+        remaining[q] = '0;
+      end else if ((q == turn_index) && turn_active && (deficit[q] != '0)) begin
+        remaining[q] = count_t'(deficit[q]);
+      end else begin
+        remaining[q] = (topped < quanta(weight[q])) ? topped : quanta(weight[q]);
+      end
+    end
+  end
+
+  // The grants ahead of r are those the requesters from the turn pointer up to r can still take
+  // before the pointer reaches r. Each second-class grant to another lowers their sum by at least
+  // one, which is the induction step of the bound.
+  count_t [REQUESTERS-1:0] second_bound;
+  count_t [REQUESTERS-1:0] ahead;
+  logic   [REQUESTERS-1:0] second_waiting;
+  logic   [REQUESTERS-1:0] first_waiting;
+
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      second_bound[r] = '0;
+      ahead[r] = '0;
+      for (int unsigned q = 0; q < REQUESTERS; q++) begin
+        if (q != r) begin
+          second_bound[r] = second_bound[r] + quanta(weight[q]);
+          if (in_range(turn_index, r, q)) ahead[r] = ahead[r] + remaining[q];
+        end
+      end
+      second_waiting[r] = pick_candidate[r] && !first_class_q[r] && (weight[r] != '0);
+      first_waiting[r]  = pick_candidate[r] && first_class_q[r];
+    end
+  end
+
+  // grants to others while a requester stays a candidate of its class
+  count_t [REQUESTERS-1:0] second_wait_q;
+  count_t [REQUESTERS-1:0] first_wait_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      if (!rst_n || !second_waiting[r] || pick[r]) begin
+        second_wait_q[r] <= '0;
+      end else if (second_pick) begin
+        second_wait_q[r] <= second_wait_q[r] + 1'b1;
+      end
+      if (!rst_n || !first_waiting[r] || pick[r]) begin
+        first_wait_q[r] <= '0;
+      end else if (pick_valid) begin
+        first_wait_q[r] <= first_wait_q[r] + 1'b1;
+      end
+    end
+  end
+
+  // lemmas on the pointers, for induction
+  always_comb begin
+    if (rst_n) begin
+      a_turn_onehot : assert ($countones(turn_pointer) == 1);
+      a_first_onehot : assert ($countones(first_pointer) == 1);
+      a_turn_deficit : assert (!turn_active || (deficit[turn_index] != '0));
+    end
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
+    localparam int unsigned INDEX = r;
+
+    logic [COUNT_W-1:0] first_distance;
+
+    assign first_distance = count_t'((INDEX + REQUESTERS - first_index) % REQUESTERS);
+
+    always_comb begin
+      if (rst_n) begin
+        // weighted deficit round robin
+        a_second_wait : assert (second_wait_q[r] <= second_bound[r]);
+
+        // round robin among first-class candidates
+        a_first_wait : assert (first_wait_q[r] <= count_t'(REQUESTERS - 1));
+
+        // lemmas for induction
+        a_deficit_capped :
+        assert ((count_t'(deficit[r]) + 1'b1 <= quanta(weight[r])) || (deficit[r] == '0));
+        a_second_ahead : assert (second_wait_q[r] + ahead[r] <= second_bound[r]);
+        a_first_ahead : assert (first_wait_q[r] + first_distance <= count_t'(REQUESTERS - 1));
+
+        // the waits and their bounds are reached
+        c_second_bound :
+        cover (second_waiting[r] && pick[r] && (second_wait_q[r] != '0) &&
+                                (second_wait_q[r] == second_bound[r]));
+        c_second_long :
+        cover (second_waiting[r] && pick[r] && (second_wait_q[r] >= count_t'(4)) &&
+                               (second_wait_q[r] == second_bound[r]));
+        c_first_bound :
+        cover (first_waiting[r] && pick[r] && (first_wait_q[r] == count_t'(REQUESTERS - 1)));
+      end
+    end
+  end
+
+endmodule
+
+bind edg_arbiter edg_wait_bound #(
+    .NUM_HOSTS(NUM_HOSTS)
+) u_wait_bound (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pick_candidate(pick_candidate),
+    .first_class_q (first_class_q),
+    .pick          (pick),
+    .pick_valid    (pick_valid),
+    .second_pick   (second_pick),
+    .weight        (requester_weight),
+    .deficit       (u_dwrr.deficit_q),
+    .turn_pointer  (u_dwrr.turn_pointer_q),
+    .turn_active   (u_dwrr.turn_active_q),
+    .first_pointer (u_first_rr.priority_q)
+);
