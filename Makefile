@@ -36,7 +36,7 @@ include tools/gates.mk
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage formal
 
 lint: lint-verilator lint-slang
 

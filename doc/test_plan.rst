@@ -91,6 +91,11 @@ Top-level tests
    * - utilization_uniform
      - large
      - data-beat utilization under uniform traffic
+   * - single_host_rate
+     - both
+     - one host alone at full rate against the lowest of three ceilings, each printed with the
+       one that binds: the port rate, 128 outstanding over the measured round trip, and the
+       tracker entries that one host may hold over the time an entry is held (DR22)
    * - trace_full_random
      - both
      - a capture of every commit under random traffic with same-line conflicts across hosts,
@@ -254,6 +259,68 @@ interrupt.
      - both
      - an abort in mid-replay clears active without done, diverged or a record, and every
        request is answered in live mode
+   * - replay_log_slverr
+     - both
+     - a log read answered SLVERR in mid-replay on one channel; cause 4 at the line the model
+       predicts, the channel's commands equal to the log up to the line before, the other
+       channels in live mode, every request answered once and IRQ MEM_ERROR (DR23)
+   * - replay_log_decerr
+     - both
+     - a log read answered DECERR with zero data, then one whose data decodes as start
+       records; cause 4 at each line, no record skipped and no mismatch (DR24)
+   * - replay_log_poison
+     - both
+     - a log read answered OKAY with RUSER 1 gives cause 4; a poisoned line past
+       REPLAY_LENGTH gives done and no divergence (DR24)
+   * - replay_damaged_spill
+     - both
+     - two captures of one set of streams under two timing seeds, the second losing one
+       spill write; TRACE_STATUS.damaged and TRACE_DAMAGED against the model, memory keeping
+       the first capture's line, and a replay that diverges there with cause 4 (DR25)
+   * - trace_damaged_kept
+     - both
+     - the lowest failed spill line is kept, an arm stopped before its start keeps it, the
+       start of a host-triggered capture clears it, and reset clears it (DR25)
+
+Capture rule tests
+------------------
+
+Each counterexample of the capture-rule model that no other test places has a directed
+test. Times are taken at the AXI ports, and the bounds come from the latency tables of the
+specification. Every test checks AXI order, every response and the log against the AXI
+sequence with the reference model, and checks that its case was placed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Test
+     - Builds
+     - What it checks
+   * - capture_rule_commit_compare
+     - both
+     - a host's second request to a line two cycles after its first, and another host's head
+       of that line one cycle after the pick, while capturing; neither is granted before the
+       first's R or B, and a head of another bucket goes at the unloaded latency (CR-2)
+   * - capture_rule_filter
+     - both
+     - heads of the same line, of the same filter bucket (pool line XOR 0x4008) and of
+       another bucket two cycles after a pick; the first two wait for the R or B, the third
+       and a witness head go at the unloaded latency (CR-3)
+   * - capture_rule_two_drops
+     - both
+     - a read and a write of one bucket answered in the same cycle; later heads of both lines
+       go at the unloaded latency while capture runs (CR-6)
+   * - capture_rule_start_drain
+     - both
+     - a command picked three cycles before a host-triggered start, with post-cut heads of
+       its line and of another bucket waiting; no host command appears before its R or B
+       plus a pick, and the log equals the AXI sequence (CR-7)
+   * - capture_rule_strict_issue
+     - both
+     - two commands committed under the rule, a stop, then a second command to the first
+       line picked in live mode while AR and AW are held; the command committed under the
+       rule issues first, and the log equals the AXI sequence (CR-8)
 
 Unit benches
 ============
@@ -279,3 +346,305 @@ The capture and replay units have benches with independent models as well:
 * ``dv/unit/arbiter`` and ``dv/unit/hazard`` also cover the capture rule, the
   start drain, the hold of young heads and strict issue per entry, and
   ``dv/unit/tracker`` the log commands.
+
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at the formal
+build's sizes (two hosts, four trackers), each over a harness that leaves the
+unit's inputs free but for the assumptions that the specification gives for
+its interfaces. Each property is also a concurrent assertion in the bound
+checker of its unit, which runs in every simulator test. ``dv/formal/run_formal.py``
+copies the design into a work folder for each proof, runs the proof and
+requires it to pass, then plants each fault of the proof's ``faults.tsv`` in a
+fresh copy and requires a counterexample. The faults are deliberate test bugs,
+never in the design. A proof that fails, errs, times out or prints a status
+that the runner cannot read fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 22 22
+
+   * - Proof
+     - Property
+     - Mode and depth
+     - Planted faults
+   * - tags
+     - no host has two outstanding requests with one tag, no two live tracker
+       entries carry one AXI ID, and every accepted request is answered once
+       with its own tag; ingress, tracker and response return together, the
+       memory an unconstrained legal AXI slave
+     - bounded, depth 16 (bounded model check); cover of depth 32; the
+       induction did not close (see the README's known issues)
+     - T1 a busy tag accepted, T2 an offered tracker entry left in the free
+       pool, T3 an ERR answered without popping its queue entry, T4 an ERR
+       with the tag of the request behind it
+   * - order
+     - two grants to one line reach AXI in grant order, each after the earlier
+       one has completed, in live and strict issue, with completions in any
+       order the AXI rules allow
+     - k-induction, unbounded (k = 4); a bounded search of depth 14
+       supplies counterexamples; cover of depth 22
+     - O1 no match against the grant in H2, O2 a strict command held as if it
+       had a predecessor, O3 a command presented ahead of the one waiting in
+       the tracker's queue
+   * - wait
+     - a second-class requester that is a candidate in every cycle is granted
+       within the sum over the other weighted requesters of (2 x W - 1)
+       second-class grants to others, and a first-class one within NUM_HOSTS
+       first-class grants to others
+     - k-induction, unbounded (k = 2); a bounded search of depth 10 with
+       weights of at most 3 supplies counterexamples; cover of depth 10
+     - deficit_uncapped, pointer_kept, first_class_frozen
+   * - replay
+     - a presented record whose named host's head matches is granted within
+       the bound of the specification, otherwise the channel diverges within
+       REPLAY_TIMEOUT + 1 cycles, and a replaying channel never keeps its gate
+       closed without a record for more than 3 cycles while the log offers a
+       line
+     - k-induction, unbounded (k = 12); cover of depth 12
+     - gate_shut, timeout_stuck, done_gate_kept
+
+The wait proof found a fault in the arbiter: a turn holder whose deficit was
+cleared while first-class grants held the pointer still could start a fresh
+turn in place again and again, so a second-class host waited past the bound.
+The arbiter now ends such a turn and moves the pointer on, and the
+specification states it (Arbitration).
+
+Coverage
+========
+
+``make coverage`` builds the top-level testbench in Verilator with line, branch
+and user coverage, once for the large build and once for the small build, and
+runs every run of ``dv/tests/list.txt`` on the build it names. Each run starts
+from a random state with the bound checkers and their assertions compiled in,
+as under ``make test``. A failed run fails the target unless it is listed in
+``dv/tests/known_failures.txt``, and the report is written all the same. The
+coverage data of all runs of both builds is merged, and every hit count is
+read from the merged data. Verilator returns 0 from ``get_coverage()`` and
+ignores ``binsof``, so neither is used, and the covergroups use plain crosses
+only. The report is written to ``coverage/report.txt`` in the build folder.
+
+Line and branch coverage is counted over the files of ``rtl/``, without the
+bound checkers. A point in a module with several instances counts as reached
+when any instance reached it. The report gives the figures of every file for
+each build and merged, and a total for each unit that spans several files.
+The files of ``rtl/common``, which several units use, are grouped as common.
+The target fails when the merged line coverage or the merged branch coverage
+is below 90%.
+
+A line, a branch arm or a cover point may be excluded only when the top-level
+testbench cannot reach it, and the exclusion must give its reason on the same
+line of ``dv/coverage_exclusions.txt``. The target fails on an exclusion
+without a reason, on one that matches nothing and on one whose point was
+reached, so that an exclusion is removed once it no longer holds.
+
+The target fails when a cover point of the table below is not hit. A cover
+property is hit when its count is not zero, and a covergroup point when every
+one of its bins is. The target also fails when the coverage data holds a cover
+point that the table does not list. Cover properties are named by checker and
+label, and covergroup points by covergroup and coverpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 44 20
+
+   * - Cover point
+     - Shows
+     - Where
+   * - ``response_cover.opcode``
+     - DATA, CMP and ERR responses at every port
+     - ``dv/tb/tb_edg.sv``
+   * - ``response_cover.error``
+     - each error code from 1 to 5 in an ERR
+     - ``dv/tb/tb_edg.sv``
+   * - ``response_cover.load_class``
+     - each load class in a response
+     - ``dv/tb/tb_edg.sv``
+   * - ``response_cover.poison``
+     - DATA with poison clear and set
+     - ``dv/tb/tb_edg.sv``
+   * - ``response_cover.opcode_by_class``
+     - every response opcode with every load class
+     - ``dv/tb/tb_edg.sv``
+   * - ``memory_cover.rresp``
+     - each RRESP code on a taken R
+     - ``dv/tb/tb_edg.sv``
+   * - ``memory_cover.bresp``
+     - each BRESP code on a taken B
+     - ``dv/tb/tb_edg.sv``
+   * - ``memory_cover.ruser``
+     - RUSER clear and set on a taken R
+     - ``dv/tb/tb_edg.sv``
+   * - ``memory_cover.ar_stalled``
+     - ARVALID held against ARREADY low, and AR taken
+     - ``dv/tb/tb_edg.sv``
+   * - ``memory_cover.w_stalled``
+     - WVALID held against WREADY low, and W taken
+     - ``dv/tb/tb_edg.sv``
+   * - ``memory_cover.wstrb_full``
+     - W beats with every strobe set and with some clear
+     - ``dv/tb/tb_edg.sv``
+   * - ``release_cover.in_flight``
+     - the map write of a release while an owner has requests outstanding
+     - ``dv/tb/edg_coverage.sv``
+   * - ``ring_full_cover.lossless_hold``
+     - the lossless hold of a ring while every active host has a request waiting on its
+       channel
+     - ``dv/tb/edg_coverage.sv``
+   * - ``ring_full_cover.best_effort_drop``
+     - a record dropped while every active host has a request waiting on the channel
+     - ``dv/tb/edg_coverage.sv``
+   * - ``divergence_cover.mismatch``
+     - a divergence for a mismatch (cause 0) after the replay granted a record
+     - ``dv/tb/edg_coverage.sv``
+   * - ``divergence_cover.timeout``
+     - the same for a timeout (cause 1)
+     - ``dv/tb/edg_coverage.sv``
+   * - ``divergence_cover.gap``
+     - the same for a gap record (cause 2)
+     - ``dv/tb/edg_coverage.sv``
+   * - ``divergence_cover.host``
+     - the same for a fatal or inactive named host (cause 3)
+     - ``dv/tb/edg_coverage.sv``
+   * - ``divergence_cover.log_error``
+     - the same for a failed log line (cause 4)
+     - ``dv/tb/edg_coverage.sv``
+   * - ``fatal_cover.cause``
+     - a port going fatal while another host has requests outstanding, with each cause
+       from 1 to 7
+     - ``dv/tb/edg_coverage.sv``
+   * - ``fatal_cover.own_requests``
+     - a port going fatal with requests of its own outstanding
+     - ``dv/tb/edg_coverage.sv``
+   * - ``same_line_cover.writes``
+     - writes of two hosts to one line enqueued with the same arrival time
+     - ``dv/tb/edg_coverage.sv``
+   * - ``time_wrap_cover.capture``
+     - the time base wrapping to 0, with capture idle and with capture running
+     - ``dv/tb/edg_coverage.sv``
+   * - ``edg_arbiter_sva.c_back_to_back``
+     - one host popped in two consecutive cycles
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_first_class``
+     - a first-class grant taking a tracker entry
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_log_grant``
+     - a grant to the log requester
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_replay_grant``
+     - a grant of a replayed record
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_inflight_full``
+     - the second-class in-flight count at INFLIGHT_LIMIT
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_strict_grant``
+     - a host grant under the capture rule
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_logged_grant``
+     - a grant that is logged
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_bucket_shared``
+     - a grant counted in an in-flight filter bucket that is already taken
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_second_wait_bound``
+     - a weighted second-class requester granted after the longest wait that the
+       Arbitration section of the specification allows
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_replay_matched_granted``
+     - a queue head matching its replayed record, granted in the next cycle
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_extent_table_sva.c_release_drain``
+     - the map write of a release
+     - ``rtl/checkers/edg_extent_table_sva.sv``
+   * - ``edg_hazard_sva.c_pipe_match``
+     - a grant to the line of the grant before it, still in H1
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_hazard_sva.c_h1_completing``
+     - a grant in the cycle its predecessor completes
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_hazard_sva.c_requalify``
+     - an entry in H2 whose predecessor completes in the same cycle
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_hazard_sva.c_two_completions``
+     - two completions in one cycle
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_hazard_sva.c_two_wakes``
+     - two completions in one cycle that each wake a successor
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_hazard_sva.c_grant_at_wake``
+     - a grant in the cycle of a wake
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_hazard_sva.c_order_turn``
+     - a ready new entry taking its turn among woken entries
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_hazard_sva.c_strict_holds_wake``
+     - a woken entry held by strict issue
+     - ``rtl/checkers/edg_hazard_sva.sv``
+   * - ``edg_replay_sequencer_sva.c_log_error``
+     - a divergence for a failed log line (cause 4)
+     - ``rtl/checkers/edg_replay_sequencer_sva.sv``
+   * - ``edg_replay_sequencer_sva.c_done_before_marked``
+     - a channel done while a failed log line waits behind its last record
+     - ``rtl/checkers/edg_replay_sequencer_sva.sv``
+   * - ``edg_trace_control_sva.c_arm_while_damaged``
+     - an arm taken while TRACE_STATUS.damaged is set
+     - ``rtl/checkers/edg_trace_control_sva.sv``
+   * - ``edg_trace_logger_sva.c_marked_after_marked``
+     - a marked line presented to the replay after an earlier marked line
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_failed_read``
+     - a log read with SLVERR, DECERR or poison filling the ring
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_poisoned_read``
+     - a log read with OKAY and RUSER 1 filling the ring
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_damaged_read``
+     - a clean log read of the damaged region line, marked all the same
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_damage_lowered``
+     - a failed spill write below the damaged line already held
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_write_waits``
+     - a staged spill write that must wait before it is granted
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_drop``
+     - a commit record dropped
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_gap_and_commit``
+     - a gap record and a commit record written in one cycle
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_stop_waits``
+     - a stop record waiting for room
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_commit_with_stop``
+     - a commit record taken in the cycle of the stop
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_clear_with_start``
+     - the clear of an arm and the start in one cycle
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_line_write_over_spill``
+     - a line written into the ring while unread lines wait and no spill read is made
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_fill_over_present``
+     - log read data filling the ring while the line at the read pointer is not yet
+       presented
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_ring_full``
+     - every line of the ring in use
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_stage_full``
+     - the spill stage full
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_hold``
+     - the lossless hold
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_region_full``
+     - the stop for a full region
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_limit``
+     - the record limit reached
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
+   * - ``edg_trace_logger_sva.c_line_formed_back_to_back``
+     - ring lines formed in consecutive cycles
+     - ``rtl/checkers/edg_trace_logger_sva.sv``
