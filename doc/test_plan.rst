@@ -374,7 +374,7 @@ that the runner cannot read fails the target.
        entries carry one AXI ID, and every accepted request is answered once
        with its own tag; ingress, tracker and response return together, the
        memory an unconstrained legal AXI slave
-     - bounded, depth 16 (bounded model check); cover of depth 32; the
+     - bounded, depth 16 (bounded model check), without a cover run; the
        induction did not close (see the README's known issues)
      - T1 a busy tag accepted, T2 an offered tracker entry left in the free
        pool, T3 an ERR answered without popping its queue entry, T4 an ERR

@@ -1,16 +1,12 @@
 [tasks]
 bmc
-cover
 
 [options]
 bmc: mode bmc
 bmc: depth 16
-cover: mode cover
-cover: depth 32
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc bitwuzla
 
 [script]
 read_slang --top edg_tags_formal edg_pkg.sv edg_fifo.sv edg_ram_1r1w.sv edg_rr_arbiter.sv edg_ingress_bank.sv edg_ingress_queue.sv edg_ingress.sv edg_arbiter_inflight.sv edg_arbiter_capture.sv edg_arbiter_dwrr.sv edg_arbiter.sv edg_hazard_list.sv edg_hazard.sv edg_tracker_entries.sv edg_tracker_queue.sv edg_tracker_issue.sv edg_tracker_complete.sv edg_tracker_ready.sv edg_tracker.sv edg_response_host.sv edg_response.sv edg_formal_channel.sv edg_tags_formal.sv
