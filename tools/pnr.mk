@@ -2,7 +2,9 @@
 include syn/pnr/units.mk
 
 PNR_OUT ?= $(BUILD_DIR)/pnr
-PNR_THREADS ?= 3
+PNR_THREADS ?= 2
+# units laid out at one time, each with PNR_THREADS threads
+PNR_PARALLEL ?= 4
 # one unit or a list, all by default
 PNR_UNIT ?= $(PNR_UNITS)
 
@@ -13,8 +15,12 @@ define PNR_RECIPE
 @for tool in gatesyn laypnr eqcheck yosys; do \
   command -v $$tool > /dev/null || { echo "pnr: $$tool is missing"; exit 1; }; \
 done
-@$(foreach unit,$(PNR_UNIT),echo "pnr: $(unit)"; \
-  bash tools/pnr_unit.sh $(unit) $(PNR_TOP.$(unit)) $(PNR_OUT)/$(unit) $(PNR_THREADS) \
-    $(PNR_PARAMETERS.$(unit)) || true;)
+@$(MAKE) --no-print-directory -j $(PNR_PARALLEL) $(addprefix pnr-unit-,$(PNR_UNIT))
 python3 syn/pnr/report.py $(PNR_OUT) $(PNR_UNIT)
 endef
+
+# one unit; a failed step is left to the report
+pnr-unit-%:
+	@echo "pnr: $* started"
+	@bash tools/pnr_unit.sh $* $(PNR_TOP.$*) $(PNR_OUT)/$* $(PNR_THREADS) $(PNR_PARAMETERS.$*) || true
+	@echo "pnr: $* ended"
