@@ -78,15 +78,15 @@ def sections(text):
     return found
 
 
-def for_task(lines, task):
+def for_task(lines, tags):
     chosen = []
     for line in lines:
         prefix = re.match(r"^([\w ~]+):\s*(.*)$", line)
-        if prefix and not prefix.group(1).strip().startswith(("read", "prep")):
+        if prefix:
             names = prefix.group(1).split()
             wanted = [n for n in names if not n.startswith("~")]
             unwanted = [n[1:] for n in names if n.startswith("~")]
-            if (wanted and task not in wanted) or task in unwanted:
+            if (wanted and not tags.intersection(wanted)) or tags.intersection(unwanted):
                 continue
             chosen.append(prefix.group(2))
         else:
@@ -96,19 +96,21 @@ def for_task(lines, task):
 
 def parse_sby(path):
     found = sections(path.read_text())
-    names = []
+    declared = []
     for line in found.get("tasks", []):
-        names.extend(line.split(":")[0].split())
-    if not names:
-        names = [""]
+        words = line.replace(":", " ").split()
+        if words:
+            declared.append((words[0], set(words)))
+    if not declared:
+        declared = [("", set())]
     tasks = []
-    for name in names:
+    for name, tags in declared:
         options = {}
-        for line in for_task(found.get("options", []), name):
+        for line in for_task(found.get("options", []), tags):
             parts = line.split(None, 1)
             if len(parts) == 2:
                 options[parts[0]] = parts[1].strip()
-        engines = for_task(found.get("engines", []), name)
+        engines = for_task(found.get("engines", []), tags)
         if "mode" not in options:
             raise ValueError(f"task '{name or 'default'}' has no mode")
         if not engines:

@@ -9,6 +9,7 @@ prove: depth 4
 bmc: mode bmc
 bmc: depth 14
 cover: mode cover
+cover: vcd off
 cover: depth 22
 
 [engines]
