@@ -17,22 +17,26 @@ The architecture plan was checked against concrete failing cases before design w
      - Line X is in flight as youngest entry Z. A is granted at t and B at t+1, both to X. At t+2 A is in H2 linking to Z while B in H1 matches both Z and A, so Z could record B as successor, A would never be woken and B would pass A.
      - data corruption, hang
      - A match on the request in H2 takes priority, and the CAM entry that H2 links in that cycle is masked in H1.
-     - * protocol models (make model)
-       * dv/unit/hazard testbench, three back-to-back same-line grants behind an in-flight entry
-       * hazard_timing_top
+     - * model case hazard_no_h2_priority (HZ-1)
+       * dv/unit/hazard testbench, cases "HZ-1: three grants of an idle line back to back" and "three same-line grants behind an in-flight entry" at completion offsets -1 to 4
+       * hazard_timing_top, three back-to-back same-line grants behind one in flight
+       * order proof (make formal)
    * - DR2
      - Entry M (line L) completes in cycle t while request P to L is in H1 and matches M. M leaves with no successor, P links to M at t+1 and waits forever, and every later access to L chains behind P.
      - hang
      - H1 masks entries completing in its cycle. H2 re-qualifies the registered match and makes P ready if M has completed or completes in the H2 cycle.
-     - * protocol models (make model)
-       * dv/unit/hazard testbench
-       * hazard_timing_top, a same-line grant one cycle before, at and after the R and B of its predecessor
+     - * model cases hazard_no_requalify, hazard_no_dr2_fix and hazard_no_dr2_fix_h1_cycle (HZ-2, HZ-3)
+       * dv/unit/hazard testbench, cases "HZ-2", "HZ-3" and "HZ after" on both completion ports, and "same-line grant with the predecessor completing" on both ports at offsets -1 to 2
+       * hazard_timing_top, a second host's request to the line 70 to 130 cycles after the first, across the first's R or B
+       * order proof (make formal)
    * - DR3
      - A channel queue has two free slots and the host holds two credits. The host sends to that channel every cycle. Requests in the ingress stages are counted nowhere, so credits keep returning and the queue overflows.
      - lost request, data corruption
      - Requests between capture and enqueue count against every channel queue of the host in the credit rule.
-     - * saturate_one_channel, with the queue-overflow assertion of the ingress checker
+     - * saturate_one_channel, with the queue-overflow assertion of the ingress checker (a_queue_no_overflow)
        * credit_shares
+       * model case messages_ingress_uncounted (MS-2)
+       * dv/unit/ingress testbench, the one-channel phases at full link rate
    * - DR4
      - Capture gives a request tag 3. Under the replay timing seed tag 3 is still busy and the host uses tag 4, so replay reports a false divergence.
      - requirement missed
@@ -42,12 +46,15 @@ The architecture plan was checked against concrete failing cases before design w
      - A write W to extent E waits behind a backlog when E is released. Reads of the same host to another extent on an idle channel complete first, a completion count reaches its snapshot, the release reports done, E is granted to another host and W lands in its memory. A request that read the map just before the clear was not counted in the snapshot either.
      - data corruption, isolation breach
      - Each host has an epoch bit, taken at the map read and flipped in the cycle of the release map write, and an in-flight counter per epoch. The release completes when the old-epoch counter of every owner is zero, and releases run one at a time.
-     - * extent_release_drain, a delayed request to the released extent with fast traffic elsewhere, the reference model flagging any AXI access under the old mapping after completion
+     - * extent_release_drain, a request to the released extent held back by the host's max-rate bucket while its traffic elsewhere completes, the reference model failing any access under the old mapping after the release completed
+       * model case messages_epoch_at_check (MS-3)
+       * extent table testbench of dv/unit/control, the drain held by one slow request
    * - DR6
      - After reset the map RAM holds arbitrary contents. A request to an unmapped extent can find a stale valid entry with rights, and an add over a stale valid entry is refused at random.
      - isolation breach
      - Every map is cleared by hardware after reset. Credits and extent commands wait until the clear is done.
      - * reset_clear_random_ram, random RAM contents at start, unmapped accesses return ERR and adds succeed
+       * extent table testbench of dv/unit/control, the map clear after reset and after a reset in mid-traffic
    * - DR7
      - Capture in live mode with seq 10 a write to A in flight, seq 11 a read of A held and seq 12 a read of B. Memory sees AW A, AR B, AR A, while replay in commit order gives AW A, AR A, AR B. The log matches the replay but not the captured run.
      - requirement missed
@@ -60,18 +67,19 @@ The architecture plan was checked against concrete failing cases before design w
      - A per-channel in-flight limit for second-class traffic, set near the unloaded bandwidth-delay product. First-class and log traffic may use the remaining entries, and host reserves are set from the minimum rates.
      - * isolation_p99, with the memory model of the utilization test
        * utilization_uniform
+       * inflight_limit
    * - DR9
      - With weights 2,1,1,1,1,1,1,1 the heavy host is owed 0.89 lines per cycle, but 128 outstanding over a 175-cycle round trip caps it at 0.73, and every host misses 3%.
      - target missed
      - The in-flight limit shortens the round trip. The share is defined with per-host ceilings (port rate, and 128 over the round trip), and the excess is shared by weight.
      - * fairness_unequal_weights
        * fairness_no_ceiling, 50,000 cycles each
-       * dv/unit/arbiter testbench
+       * dv/unit/arbiter testbench, the weighted-share phases without noise, with noise and with the log requester
    * - DR10
      - Counting spill beats as memory work makes the logging cost zero by construction, while hosts lose 20% of their throughput to one line of records per four commits.
      - target measure not honest
      - Logging cost is measured on host-served throughput. Full-rate capture is a listed miss with its 20% floor, and a triggered capture of at most a fifth of the commits is reported beside it. The log requester has a tracker reserve for its share of the bandwidth-delay product.
-     - * trace_logging_cost, host-served throughput with capture of every commit and with a triggered capture of a fifth of them
+     - * trace_logging_cost, host-served throughput with capture of every commit and with a window-triggered capture that must log at most a fifth of them
    * - DR11
      - A release completes while a request that read the old map entry is still in ingress and not yet counted.
      - data corruption, isolation breach
@@ -89,7 +97,7 @@ The architecture plan was checked against concrete failing cases before design w
      - Minimum buckets per host and channel, each with its own rate.
      - * isolation_one_channel
        * isolation_p99
-       * dv/unit/arbiter testbench
+       * QoS testbench of dv/unit/control, every host's min bucket on every channel against the bench's model
    * - DR14
      - After a port restart or a reset the host and the pool disagree about the credits each side holds, so the host overruns a queue or the pool waits forever.
      - lost request, hang
@@ -102,20 +110,27 @@ The architecture plan was checked against concrete failing cases before design w
      - hang
      - A response timeout makes the host fatal. Its responses are dropped, its entries are freed and the release drains.
      - * response_timeout
+       * response testbench of dv/unit/tracker, the response timeout with no credit given
    * - DR16
      - Read and write credits share the header slots, so admission is not monotone and a valid replay can deadlock.
      - hang
      - The header slots are split into a read share and a write share, and credits of each kind are returned only against their own share.
      - * credit_shares
        * replay_credit_kinds, a replayed stream whose writes wait behind reads of the same host
-       * protocol models (make model), counterexample MS-1 with the shares removed
+       * model case messages_shared_slots (MS-1)
    * - DR17
      - While capturing, host 0 queues a write of line X and then a read of X. The write is picked in one cycle, and the eligibility for the next pick was formed before the write was known, so the read is picked at once, links behind the write in the hazard unit and waits about one memory round trip at the head of the strict issue queue, stalling every host on the channel. Two hosts granted one line in consecutive cycles fail the same way. When capture ends with such an entry waiting, younger entries in live order can pass it.
      - isolation breach, requirement missed
      - A line counts as in flight from its pick, so the pick of the previous cycle and the same cycle are covered by registered head-to-head and head-to-next-entry matches and a compare against the registered grant. Entries committed under the rule carry a strict flag, and strict issue ends only after the last strict entry has issued.
      - * trace_write_read_back, no loss of channel throughput
        * trace_same_cycle_pair
-       * dv/unit/arbiter and dv/unit/hazard testbenches, and the hazard checker's assertion that a strict entry never links behind a predecessor
+       * capture_rule_commit_compare (CR-2)
+       * capture_rule_strict_issue, the order of CR-8 at AXI, although its commands wait behind the hazard unit, so the strict hold of a woken entry is not reached there (Test plan, Capture rule tests)
+       * model cases capture_no_pick_compare, capture_no_commit_compare, capture_back_to_back and capture_strict_by_mode (CR-1, CR-2, CR-4, CR-8)
+       * dv/unit/arbiter testbench, cases case_consecutive_picks, case_same_cycle_heads and case_write_then_read
+       * dv/unit/hazard testbench, cases "strict entries in commit order ahead of a later woken entry" and "exit from strict issue"
+       * the hazard checker's assertions a_strict_no_predecessor and a_strict_not_linked, in every test
+       * order proof (make formal), in live and strict issue
    * - DR18
      - The log requester's reserve resets to 0 while the host reserves may take every tracker entry, so the spill never gets an entry. Lossless capture fills the ring, holds every host on the channel, and through the credit rule every host everywhere, and a stop cannot flush. A host withholding response credits can hold the shared pool with the same result, and an urgent level above the hold level with an in-flight limit of 0 never grants the spill.
      - hang
@@ -123,25 +138,27 @@ The architecture plan was checked against concrete failing cases before design w
      - * trace_reserve_withhold, every host reserve at its largest and a host withholding response credits
        * trace_arm_refused
        * trace_ring_lossless
+       * dv/unit/tracker testbench, phases "log reserve limit" and "no log reserve"
    * - DR19
      - During replay, host 3 goes fatal before it sends the request that the next record names. No mismatch arises, the other hosts fill their channel shares and their credits stop on every channel until the replay timeout, or for ever with a timeout of 0.
      - hang, isolation breach
      - A named host that is fatal or whose port is not active raises a divergence at once, with a cause of its own. The specification states that a timeout of 0 can hang a replay.
      - * replay_host_fatal
-       * dv/unit/replay testbench
+       * dv/unit/replay testbench, cases "fatal host", "inactive host" and "fatal host, head matching"
    * - DR20
      - A replay start is accepted right after a stop, before the flush has ended. Log reads then share the ring with lines not yet spilled and can pass spill writes to the same region line on AXI, so stale records are replayed. A replay start while armed, or an arm during replay, puts both on one ring and one region.
      - lost records, false divergence
      - A replay start needs an idle pool, which includes no capture armed, running or flushing and no log command in flight, and an arm is refused while replay is active.
      - * replay_flush_and_arm, a start before the flush has ended and an arm during replay
        * replay_start_refused
-       * dv/unit/trace_control testbench
+       * dv/unit/trace_control testbench, test_refusals (an arm while replay is active) and test_replay (each start refusal alone)
    * - DR21
      - A host trigger fires on host 0 while the pool is loaded. Host 1's write to Z on a backed-up channel commits after the start and is logged, its earlier read of X on an idle channel committed before the start and is not, and its later read of Y is logged. In replay host 1 cannot skip the read of X, so the first record mismatches, and the memory contents at the start are not defined either.
      - requirement missed
      - The start is a cut in arrival time. Exactly the requests that arrive at or after the cut are logged, and on each channel a post-cut head waits until every pre-cut request for the channel has committed. The start record carries the cut time.
      - * trace_triggered_under_load, the logged set against the cut and the order of pre-cut and post-cut commits
        * replay_triggered_cut, each host reissuing its stream from the cut
+       * dv/unit/arbiter testbench, cases case_drain and case_late_precut
    * - DR22
      - The log reserve is lent to hosts outside capture. Host 0 withholds response credits and holds 108 of 192 entries while hosts 1 to 7 run inside their reserves. An arm takes the reserve back from the shared pool, but the start drain waits only for R and B, not for entries to be freed, so the log takes the entries that hosts 1 to 7 free and they fall to about 7 entries each until host 0 times out. On the small build with RSP_TIMEOUT 0 the flush never gets an entry and capture stays flushing until reset.
      - isolation breach, hang
@@ -153,17 +170,20 @@ The architecture plan was checked against concrete failing cases before design w
      - requirement missed
      - The cause is three bits, [5:3] of the divergence record, and cause 4 is a log read error. A marked line presents no record, so it is tested alone, and its divergence record carries only the channel and the region line of the line.
      - * replay_log_slverr, the whole divergence record against the model
-       * dv/unit/replay testbench
+       * dv/unit/replay testbench, cases "marked line of padding", "marked line of start records", "marked line of commit records" and "marked first line"
    * - DR24
      - A log read answered DECERR with zero data is marked, but the unpack stage takes a line of padding as empty and pops it as it arrives, so the sequencer never reaches it and presents the record after it, which raises a false mismatch on another host. A failed beat whose data decodes as start records is skipped the same way.
      - requirement missed
      - The mark is tested where a line enters the unpack stage. A marked line never counts as empty, is never popped ahead of the line before it, and loads as one error record, which the sequencer turns into cause 4 without decoding any field of the line. A read answered OKAY with RUSER 1 is a failed beat too.
      - * replay_log_decerr, zero data and data of start records
        * replay_log_poison
-       * dv/unit/logger and dv/unit/replay testbenches
+       * dv/unit/logger testbench, case "failed log reads: padding, start records, OKAY with poison"
+       * dv/unit/replay testbench, case "marked line after empty lines"
    * - DR25
      - Two captures of one set of streams under different timing. The second capture's spill write of line 40 fails, so memory keeps the first capture's line 40. Its read back returns OKAY, the replay grants in the first capture's order and ends done with no divergence. An arm that is stopped before its start would also clear a flag set at the arm and leave the damaged log unmarked.
      - requirement missed
      - Each channel keeps the lowest region line whose spill write failed in the latest capture (TRACE_DAMAGED, TRACE_STATUS.damaged), cleared at the start of a capture and not at the arm. A replay's read of that line is marked whatever its response and diverges with cause 4.
      - * replay_damaged_spill, two captures under two timing seeds and a replay
        * trace_damaged_kept, an arm stopped before its start, a new start and a reset
+       * dv/unit/logger testbench, case "failed spill writes, the damaged line replayed, the damage kept over an arm"
+       * dv/unit/trace_control testbench, test_damaged

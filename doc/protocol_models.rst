@@ -23,7 +23,8 @@ are compiled in parallel and then run one at a time.
      - Meaning
    * - ``MODEL_ONLY``
      - every case
-     - regular expression over case names
+     - regular expression over case names. A model with no matching case
+       fails
    * - ``MODEL_BUILD_DIR``
      - a new temporary folder
      - folder for the generated verifiers and logs
@@ -244,8 +245,8 @@ The properties are checked in every reachable state.
        ahead of any earlier entry
      - assertion at issue, against a record of grant order from the oldest
        strict entry not yet issued
-   * - a head is granted under the rule only if no command of its line is
-       picked, committed or at memory
+   * - a head is picked under the rule only if no command of its line is in
+       H1, in H2 or in the CAM (waiting, ready or at memory)
      - assertion at the pick
    * - every bucket count is at least the number of strict commands of the
        bucket committed in an earlier cycle and not completed
@@ -253,18 +254,20 @@ The properties are checked in every reachable state.
    * - a wake-up finds its successor waiting, and no entry is linked twice
      - assertions
    * - one youngest entry per line, youngest exactly when there is no
-       successor, a successor is a waiting entry of the same line, and every
-       waiting entry has exactly one predecessor
+       successor, a successor is a waiting entry of the same line, every
+       waiting entry has exactly one predecessor, and a woken entry is still
+       waiting and no longer named as a successor
      - invariants
    * - from every reachable state a state with empty host queues, an empty
        CAM and an empty pipeline can be reached (every head is granted, no
        lost wake-up, no deadlock)
      - liveness, with stuttering deadlock detection
 
-Cover properties make each capture case reach a head held by a false hit,
-two strict commands of one bucket in flight, a head held by the drain and a
-live entry waiting behind a strict one, where the case can reach them. A
-cover that is not reached is an error of the run.
+Cover properties make the capture cases reach a head held by a false hit
+and two strict commands of one bucket in flight (cases with three lines), a
+head held by the drain (``CAPTURE`` 1) and a live entry waiting behind a
+strict one (``CAPTURE`` 1 or 2). Each cover holds trivially in a case that
+cannot reach it. A cover that is not reached is an error of the run.
 
 The rule case has two hosts, three lines, three entries and queues of two,
 the smallest size at which two hosts' requests collide, a host's entry
@@ -277,7 +280,10 @@ runs with two lines, which share no bucket, and queues of two, the other
 with three lines and queues of one. With three lines and queues of two the
 start and stop case has 363,533 states and ran without error in four
 minutes on two threads of a loaded machine, so it is left out of ``make
-model`` for its time.
+model`` for its time. The strict-issue case holds the rule from reset and
+stops it once, with two lines, three entries and queues of two, so that
+entries committed under the rule can still wait to issue when live entries
+arrive behind them.
 
 The model leaves out ``hazard_arbiter_ready_o``, so grants may arrive in
 every cycle. This admits more behaviour than the design, and so do free
@@ -778,8 +784,11 @@ CR-7, a command of the head's line in flight at the start (drain)
 CR-8, strict entries queued at the stop (strict issue per entry)
    A's X is picked at cycle 2, B's Y at cycle 3, and the rule ends after
    cycle 3. A's next X is picked at cycle 4 in live mode and links behind
-   the first. Issue ready is high only at cycles 6 and 9 (at the top level,
-   AR and AW back-pressure), and the first X completes at cycle 7, so the
-   second X is woken while Y waits. With strict issue set by the mode, Y
-   joins the new queue and the woken X issues at cycle 9 ahead of it. The
-   design must issue Y before the second X.
+   the first. Issue ready is high only at cycles 6 and 9, and the first X
+   completes at cycle 7, so the second X is woken while Y waits. With
+   strict issue set by the mode, Y joins the new queue and the woken X
+   issues at cycle 9 ahead of it. The design must issue Y before the second
+   X. At the top level, AR and AW back-pressure lowers issue ready only once
+   the tracker's issue stage holds eight commands of the channel, so the
+   test must keep that many commands waiting behind X to hold Y in the
+   hazard unit.
