@@ -9,7 +9,7 @@ The block has one clock (``clk``, 360 MHz target) and one asynchronous active-lo
 Builds
 ======
 
-The builds are parameter sets of the top level ``edg_top``.
+The builds are parameter sets of the top level ``edg_top``, whose parameter defaults are those of the large build.
 
 ============  =====  =====  ======  =====================================
 Parameter     Large  Small  Formal  Meaning
@@ -270,7 +270,7 @@ NOT_READY  5     a command is busy or the map clear has not finished
 
 When several refusals apply, the first in the order NOT_READY, NO_OWNER, BUSY_MAP or NOT_VALID, TRACE is reported. TRACE is judged against the active TRACE_BASE in the cycle after the EXT_CMD write. A refused command changes no map. Rights and pool extent are not checked by a release, and an add does not check whether the pool extent is mapped elsewhere, so software may share a pool extent between hosts or map it at two indices of one host.
 
-EXT_STATUS.busy is set by the command write. For an add it stays set until the map write, and for a release until the drain completes. When the command ends, busy clears, done is set, status shows the outcome and IRQ EXTENT_DONE is raised. A refused command ends the same way without a map write, and raises EXTENT_DONE too. A command written while another is busy is refused with NOT_READY without disturbing the running command. EXT_STATUS then shows busy and done set together with NOT_READY, and IRQ EXTENT_DONE is raised. The running command later reports its own outcome. A command write clears done until that command ends or is refused.
+EXT_STATUS.busy is set by the command write. For an add it stays set until the map write, and for a release until the drain completes. When the command ends, busy clears, done is set, EXT_STATUS.code shows the outcome and IRQ EXTENT_DONE is raised. A refused command ends the same way without a map write, and raises EXTENT_DONE too. A command written while another is busy is refused with NOT_READY without disturbing the running command. EXT_STATUS then shows busy and done set together with NOT_READY, and IRQ EXTENT_DONE is raised. The running command later reports its own outcome. A command write clears done until that command ends or is refused.
 
 The map write is made no earlier than the fifth cycle after the access phase of the EXT_CMD write, and done is set in the cycle after the write for an add. A release tests its drain from the second cycle after its write.
 
@@ -312,6 +312,8 @@ a request and a configuration commit                   see Registers, requests a
 a response credit pulse and a response in one cycle    both count, and the overflow check uses the count held at the start of the cycle
 an APB clear and a hardware event on one register bit  the event wins: an IRQ_STATUS bit set and cleared in one cycle stays set, an error logged in the cycle ERR_LOG is written stays logged
 =====================================================  =====================================================================================================================================================================================================
+
+At the formal build's sizes the rows on commands to one line on AXI, on tracker entries and on tags are proved for every input sequence, together with the answer of every accepted request exactly once with its own tag.
 
 No data is forwarded between requests. A read after a write to the same line waits for the write's B. Each read returns the latest write committed to its line before it, and memory poison follows the same order.
 
@@ -445,48 +447,61 @@ The registers are 32 bits wide at byte offsets. An access to an unmapped address
 
 Writes honour PSTRB byte by byte. A byte whose strobe is clear keeps its value in every RW and shadowed field, IRQ_ENABLE, IRQ_STATUS (where it clears nothing) and the time registers. COMMIT, EXT_CMD, CTRL, TRACE_CTRL.arm and .stop and REPLAY_CTRL act only when PSTRB[0] is set, and any write to ERR_LOG clears it whatever the strobes.
 
+The Access column of the register tables uses these terms.
+
+================  ===============================================================================
+Access            Meaning
+================  ===============================================================================
+RW                read and write
+RW shadowed       read and write through a pending copy, applied by COMMIT (see below)
+RO                read only
+W1C               read, and a write of 1 clears the bit
+WO                write-only pulse, a write acts once in the cycle after its access phase, reads 0
+RO, write clears  read only, and any write clears every field of the register
+================  ===============================================================================
+
 Fields marked shadowed are written into a pending copy, which a read returns. A write of 1 to COMMIT bit 0 copies every pending field of every register to the active configuration, which changes as a whole one cycle after the COMMIT write. The rate buckets, the tracker shared pool and the response timeout take their values through registers of their own, so they apply a new value up to four cycles later than the active copy changes. Requests already captured are not affected. Pending and active copies both reset to the reset value.
 
 Global registers
 ----------------
 
-======  ==============  =======  ===========  ===========  ==========  ===============================================================
-Offset  Register        Bits     Field        Access       Reset       Description
-======  ==============  =======  ===========  ===========  ==========  ===============================================================
-0x000   ID              [31:0]   id           RO           0x45444731  block identifier
-0x004   BUILD           [3:0]    hosts        RO           build       NUM_HOSTS
-\                       [7:4]    channels     RO           build       NUM_CHANNELS
-\                       [16:8]   trackers     RO           build       TRACKERS
-\                       [31:20]  records      RO           build       LOG_RECORDS / 16
-0x008   COMMIT          [0]      apply        WO           0           1 applies every pending shadowed field
-0x00C   STATUS          [0]      init_done    RO           0           the map clear has finished
-\                       [1]      extent_busy  RO           0           copy of EXT_STATUS.busy
-\                       [15:8]   fatal_hosts  RO           0           bit 8+h is set while host h is fatal
-0x010   IRQ_STATUS      [0]      extent_done  W1C          0           an extent command ended
-\                       [1]      host_fatal   W1C          0           a host became fatal
-\                       [2]      init_done    W1C          0           the map clear finished
-\                       [3]      mem_error    W1C          0           SLVERR or DECERR on some channel, or a poisoned log read
-\                       [4]      trace_stop   W1C          0           a capture stopped and was flushed
-\                       [5]      diverged     W1C          0           replay diverged
-\                       [6]      replay_done  W1C          0           every channel finished its replay
-0x014   IRQ_ENABLE      [6:0]    enable       RW           0           pool_irq_o is the OR over the bits of IRQ_STATUS and IRQ_ENABLE
-0x018   INFLIGHT_LIMIT  [8:0]    limit        RW shadowed  112         second-class grants in flight per channel
-0x01C   RSP_TIMEOUT     [19:0]   cycles       RW shadowed  0x10000     response timeout, 0 disables
-0x020   TRACE_BASE      [11:0]   extent       RW shadowed  0           first pool extent of the trace region, 0 means none
-0x024   TIME_LO         [31:0]   time         RW           0           see Time base
-0x028   TIME_HI         [15:0]   time         RW           0           see Time base
-0x040   EXT_OWNERS      [7:0]    owners       RW           0           owner set of the next command
-0x044   EXT_ENTRY       [11:0]   index        RW           0           host extent index
-\                       [27:16]  pool_extent  RW           0           pool extent (add)
-\                       [28]     read         RW           0           read right (add)
-\                       [29]     write        RW           0           write right (add)
-0x048   EXT_CMD         [1:0]    command      WO           0           1 add, 2 release, 0 and 3 do nothing
-0x04C   EXT_STATUS      [0]      busy         RO           0           a command is running
-\                       [1]      done         RO           0           the last command ended, cleared by the next command
-\                       [6:4]    status       RO           0           outcome of the last command, see Extents
-======  ==============  =======  ===========  ===========  ==========  ===============================================================
+======  ==============  =======  ===============  ===========  ==========  ==================================================================
+Offset  Register        Bits     Field            Access       Reset       Description
+======  ==============  =======  ===============  ===========  ==========  ==================================================================
+0x000   ID              [31:0]   id               RO           0x45444731  block identifier
+0x004   BUILD           [3:0]    hosts            RO           build       NUM_HOSTS
+\                       [7:4]    channels         RO           build       NUM_CHANNELS
+\                       [16:8]   trackers         RO           build       TRACKERS
+\                       [31:20]  records16        RO           build       LOG_RECORDS / 16
+0x008   COMMIT          [0]      apply            WO           0           1 applies every pending shadowed field
+0x00C   STATUS          [0]      init_done        RO           0           the map clear has finished
+\                       [1]      ext_busy         RO           0           copy of EXT_STATUS.busy
+\                       [15:8]   fatal_hosts      RO           0           bit 8+h is set while host h is fatal
+0x010   IRQ_STATUS      [0]      extent_done      W1C          0           an extent command ended
+\                       [1]      host_fatal       W1C          0           a host became fatal
+\                       [2]      init_done        W1C          0           the map clear finished
+\                       [3]      mem_error        W1C          0           SLVERR or DECERR on R or B of some channel, or a poisoned log read
+\                       [4]      trace_stopped    W1C          0           TRACE_STATUS.stopped was set
+\                       [5]      replay_diverged  W1C          0           replay diverged
+\                       [6]      replay_done      W1C          0           every channel finished its replay
+0x014   IRQ_ENABLE      [6:0]    enable           RW           0           bit i passes IRQ_STATUS bit i to pool_irq_o
+0x018   INFLIGHT_LIMIT  [8:0]    limit            RW shadowed  112         second-class grants in flight per channel
+0x01C   RSP_TIMEOUT     [19:0]   cycles           RW shadowed  0x10000     response timeout, 0 disables
+0x020   TRACE_BASE      [11:0]   extent           RW shadowed  0           first pool extent of the trace region, 0 means none
+0x024   TIME_LO         [31:0]   time             RW           0           time bits [31:0], see Time base
+0x028   TIME_HI         [15:0]   time             RW           0           time bits [47:32], see Time base
+0x040   EXT_OWNERS      [7:0]    set              RW           0           owner set of the next command, bits at or above NUM_HOSTS read 0
+0x044   EXT_ENTRY       [11:0]   index            RW           0           host extent index
+\                       [27:16]  pool_extent      RW           0           pool extent (add)
+\                       [28]     read             RW           0           read right (add)
+\                       [29]     write            RW           0           write right (add)
+0x048   EXT_CMD         [1:0]    op               WO           0           1 add, 2 release, 0 and 3 do nothing
+0x04C   EXT_STATUS      [0]      busy             RO           0           a command is running
+\                       [1]      done             RO           0           the last command ended, cleared by the next command
+\                       [6:4]    code             RO           0           outcome of the last command, see Extents
+======  ==============  =======  ===============  ===========  ==========  ==================================================================
 
-The BUILD value is 0x2000C048 in the large build, 0x08004012 in the small build and 0x02000422 in the formal build. pool_irq_o follows IRQ_STATUS and IRQ_ENABLE within one cycle. An IRQ_STATUS bit is set by its event and cleared only by writing 1 to it.
+The BUILD value is 0x2000C048 in the large build, 0x08004012 in the small build and 0x02000422 in the formal build. An IRQ_STATUS bit is set by its event and cleared only by writing 1 to it. pool_irq_o is registered, and is high in the cycle after some bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 Time base
 ---------
@@ -515,9 +530,9 @@ Offset      Register     Bits     Field        Access            Reset          
 \                        [7:4]    cause        RO                0                           fatal cause, 0 when not fatal
 \                        [16:8]   outstanding  RO                0                           busy tags
 +0x20 + 4c  MIN_RATE[c]  [19:0]   rate         RW shadowed       0                           min bucket rate on channel c, 4.16 lines per cycle
-+0x30       ERR_LOG      [0]      valid        RW, write clears  0                           an ERR response has been sent since the log was cleared
-\                        [3:1]    code         RW, write clears  0                           error code of the first such ERR
-\                        [15:8]   tag          RW, write clears  0                           its tag
++0x30       ERR_LOG      [0]      valid        RO, write clears  0                           an ERR response has been sent since the log was cleared
+\                        [3:1]    code         RO, write clears  0                           error code of the first such ERR
+\                        [15:8]   tag          RO, write clears  0                           its tag
 +0x34       REQ_COUNT    [31:0]   count        RO                0                           requests accepted (not discarded), wraps
 +0x38       RSP_COUNT    [31:0]   count        RO                0                           responses sent at the port, wraps
 +0x3C       ERR_COUNT    [31:0]   count        RO                0                           ERR responses sent at the port, wraps
@@ -528,17 +543,17 @@ The TRACKER reset value is 0x00C0000C in the large build, 0x00400010 in the smal
 Channel registers
 -----------------
 
-The block of channel c starts at 0x400 + 0x40 x c. The counters below are read-only, wrap and reset to 0. The trace counters and REPLAY_LENGTH of the block are listed under Trace capture and replay.
+The block of channel c starts at 0x400 + 0x40 x c. The counters below wrap at 2^32. The trace registers of the block, from +0x14 to +0x28, are listed under Trace capture and replay.
 
-======  ==========  ============================================
-Offset  Register    Description
-======  ==========  ============================================
-+0x00   GRANTS      host requests granted, log commands excluded
-+0x04   READS       R beats
-+0x08   WRITES      W beats
-+0x0C   MEM_ERRORS  R or B handshakes with SLVERR or DECERR
-+0x10   POISON      R beats with RUSER 1
-======  ==========  ============================================
+======  ==========  ======  =====  ======  =====  ============================================
+Offset  Register    Bits    Field  Access  Reset  Description
+======  ==========  ======  =====  ======  =====  ============================================
++0x00   GRANTS      [31:0]  count  RO      0      host requests granted, log commands excluded
++0x04   READS       [31:0]  count  RO      0      R beats
++0x08   WRITES      [31:0]  count  RO      0      W beats
++0x0C   MEM_ERRORS  [31:0]  count  RO      0      R or B handshakes with SLVERR or DECERR
++0x10   POISON      [31:0]  count  RO      0      R beats with RUSER 1
+======  ==========  ======  =====  ======  =====  ============================================
 
 READS, WRITES, MEM_ERRORS and POISON count log commands too. These counters clear only in reset, and reading one has no side effect.
 
@@ -671,7 +686,7 @@ Bits       Field            Meaning
 [10:8]     host             host named by the record, 0 for causes 2 and 4
 [13:11]    expected opcode  opcode of the record, 0 for causes 2 and 4
 [16:14]    observed opcode  opcode of the named host's head, 0 when observed valid is clear
-[17]       observed valid   the named host had a queue head on the channel, 0 for cause 4
+[17]       observed valid   the named host had a queue head on the channel, 0 for causes 2 and 4
 [23:18]    reserved         0
 [47:24]    sequence         sequence number of the record (the first lost number for a gap record), 0 for cause 4
 [83:48]    expected line    pool line of the record, 0 for cause 2, the region line n of the marked line for cause 4
@@ -690,6 +705,8 @@ A failed log read marks the ring line that it fills. A log read of the region li
 
 Trace and replay registers
 --------------------------
+
+Offsets written as ch +x lie in the block of every channel (see Channel registers), and the others in the global block.
 
 ========  =====================  ======  ==============  ===========  ===============  ===================================================
 Offset    Register               Bits    Field           Access       Reset            Description
@@ -747,15 +764,18 @@ Latency
 
 The figures below hold for a block with no queueing, no same-line wait and memory that takes every command at once. A request whose queue head appears in the cycle the entry ahead of it is popped can be picked one cycle earlier, at t+5.
 
-=============================================  ===========
+=============================================  ======
 Path                                           Cycles
-=============================================  ===========
+=============================================  ======
 message at the port to queue head              5
 queue head to pick, idle queue                 1
-commit (registered grant) to AR or AW          5
+pick to commit (registered grant)              1
+commit to AR or AW                             5
 R or B handshake to the response at the port   7
-measured read latency, memory excluded         see README
-=============================================  ===========
+read latency through the block                 19
+=============================================  ======
+
+The read latency is the time from a RD at the port to its DATA at the port, less the cycles from the AR handshake to the R handshake, and is the sum of the paths above.
 
 A request passes these stages. Cycle t is the cycle in which the message is at the port, and p is its pick cycle.
 

@@ -33,7 +33,7 @@
 #define EDG_DATA_SLOTS       16u
 #define EDG_STAGING_DEPTH    4u
 
-/* read latency through the block with memory excluded, from the specification */
+/* read latency through the block, memory excluded */
 #define EDG_READ_LATENCY_CYCLES 19u
 
 /* request opcodes */
@@ -208,11 +208,11 @@
   (EDG_FIELD_SET(hosts, EDG_BUILD_HOSTS) | EDG_FIELD_SET(channels, EDG_BUILD_CHANNELS) | \
    EDG_FIELD_SET(trackers, EDG_BUILD_TRACKERS) | EDG_FIELD_SET((unsigned)(records) / 16u, EDG_BUILD_RECORDS16))
 
-/* COMMIT */
+/* COMMIT, write-only pulse */
 #define EDG_COMMIT_APPLY_SHIFT      0u
 #define EDG_COMMIT_APPLY_MASK       0x00000001u
 
-/* STATUS */
+/* STATUS, read only */
 #define EDG_STATUS_INIT_DONE_SHIFT    0u
 #define EDG_STATUS_INIT_DONE_MASK     0x00000001u
 #define EDG_STATUS_EXT_BUSY_SHIFT     1u
@@ -221,7 +221,7 @@
 #define EDG_STATUS_FATAL_HOSTS_MASK   0x0000FF00u
 #define EDG_STATUS_RESET              0x00000000u
 
-/* IRQ_STATUS and IRQ_ENABLE */
+/* IRQ_STATUS, write 1 to clear, and IRQ_ENABLE */
 #define EDG_IRQ_EXTENT_DONE_BIT     0u
 #define EDG_IRQ_HOST_FATAL_BIT      1u
 #define EDG_IRQ_INIT_DONE_BIT       2u
@@ -237,32 +237,37 @@
 #define EDG_IRQ_REPLAY_DIVERGED     (1u << EDG_IRQ_REPLAY_DIVERGED_BIT)
 #define EDG_IRQ_REPLAY_DONE         (1u << EDG_IRQ_REPLAY_DONE_BIT)
 #define EDG_IRQ_ALL                 0x0000007Fu
+#define EDG_IRQ_ENABLE_SHIFT        0u
+#define EDG_IRQ_ENABLE_MASK         0x0000007Fu
 #define EDG_IRQ_STATUS_RESET        0x00000000u
 #define EDG_IRQ_ENABLE_RESET        0x00000000u
 
-/* INFLIGHT_LIMIT */
+/* INFLIGHT_LIMIT, shadowed */
 #define EDG_INFLIGHT_LIMIT_SHIFT    0u
 #define EDG_INFLIGHT_LIMIT_MASK     0x000001FFu
 #define EDG_INFLIGHT_LIMIT_RESET    112u
 
-/* RSP_TIMEOUT */
+/* RSP_TIMEOUT, shadowed, 0 disables */
 #define EDG_RSP_TIMEOUT_CYCLES_SHIFT  0u
 #define EDG_RSP_TIMEOUT_CYCLES_MASK   0x000FFFFFu
 #define EDG_RSP_TIMEOUT_RESET         0x00010000u
 
-/* TRACE_BASE */
+/* TRACE_BASE, shadowed, 0 means no trace region */
 #define EDG_TRACE_BASE_EXTENT_SHIFT   0u
 #define EDG_TRACE_BASE_EXTENT_MASK    0x00000FFFu
 #define EDG_TRACE_BASE_RESET          0x00000000u
 
-/* TIME_LO and TIME_HI */
+/* TIME_LO and TIME_HI
+   A TIME_LO read latches the upper half for the next TIME_HI read. A TIME_HI write sets
+   a pending upper half, which the next TIME_LO write loads with it into the time base. */
 #define EDG_TIME_LO_SHIFT           0u
 #define EDG_TIME_LO_MASK            0xFFFFFFFFu
 #define EDG_TIME_HI_SHIFT           0u
 #define EDG_TIME_HI_MASK            0x0000FFFFu
 #define EDG_TIME_BITS               48u
+#define EDG_TIME_RESET              0x00000000u
 
-/* EXT_OWNERS */
+/* EXT_OWNERS, bits at or above the host count read 0 */
 #define EDG_EXT_OWNERS_SET_SHIFT    0u
 #define EDG_EXT_OWNERS_SET_MASK     0x000000FFu
 #define EDG_EXT_OWNERS_RESET        0x00000000u
@@ -278,11 +283,11 @@
 #define EDG_EXT_ENTRY_WRITE_MASK         0x20000000u
 #define EDG_EXT_ENTRY_RESET              0x00000000u
 
-/* EXT_CMD */
+/* EXT_CMD, write-only pulse, 0 and 3 do nothing */
 #define EDG_EXT_CMD_OP_SHIFT        0u
 #define EDG_EXT_CMD_OP_MASK         0x00000003u
 
-/* EXT_STATUS */
+/* EXT_STATUS, read only */
 #define EDG_EXT_STATUS_BUSY_SHIFT   0u
 #define EDG_EXT_STATUS_BUSY_MASK    0x00000001u
 #define EDG_EXT_STATUS_DONE_SHIFT   1u
@@ -291,7 +296,7 @@
 #define EDG_EXT_STATUS_CODE_MASK    0x00000070u
 #define EDG_EXT_STATUS_RESET        0x00000000u
 
-/* TRACE_CTRL, arm and stop are write-only pulses */
+/* TRACE_CTRL, arm and stop are write-only pulses, the other fields are taken at the arm */
 #define EDG_TRACE_CTRL_ARM_SHIFT             0u
 #define EDG_TRACE_CTRL_ARM_MASK              0x00000001u
 #define EDG_TRACE_CTRL_STOP_SHIFT            1u
@@ -306,7 +311,7 @@
 #define EDG_TRACE_CTRL_WINDOW_TRIGGER_MASK   0x00000040u
 #define EDG_TRACE_CTRL_RESET                 0x00000000u
 
-/* TRACE_STATUS */
+/* TRACE_STATUS, read only, damaged is the OR of the channels' TRACE_DAMAGED_HI valid bits */
 #define EDG_TRACE_STATUS_ARMED_SHIFT       0u
 #define EDG_TRACE_STATUS_ARMED_MASK        0x00000001u
 #define EDG_TRACE_STATUS_CAPTURING_SHIFT   1u
@@ -323,7 +328,7 @@
 #define EDG_TRACE_STATUS_DAMAGED_MASK      0x00000200u
 #define EDG_TRACE_STATUS_RESET             0x00000000u
 
-/* TRACE_HOST_MASK */
+/* TRACE_HOST_MASK, bits at or above the host count read 0 */
 #define EDG_TRACE_HOST_MASK_HOSTS_SHIFT    0u
 #define EDG_TRACE_HOST_MASK_HOSTS_MASK     0x000000FFu
 #define EDG_TRACE_HOST_MASK_RESET          0x00000000u
@@ -352,12 +357,12 @@
 #define EDG_TRACE_URGENT_LINES_MASK        0x00000FFFu
 #define EDG_TRACE_URGENT_RESET(records)    ((unsigned)(records) / 8u)
 
-/* LOG_WEIGHT */
+/* LOG_WEIGHT, shadowed */
 #define EDG_LOG_WEIGHT_SHIFT               0u
 #define EDG_LOG_WEIGHT_MASK                0x000000FFu
 #define EDG_LOG_WEIGHT_RESET               1u
 
-/* LOG_RESERVE, reset depends on the build */
+/* LOG_RESERVE, shadowed, reset depends on the build */
 #define EDG_LOG_RESERVE_SHIFT              0u
 #define EDG_LOG_RESERVE_MASK               0x000001FFu
 #define EDG_LOG_RESERVE_RESET(trackers) \
@@ -369,7 +374,7 @@
 #define EDG_REPLAY_CTRL_ABORT_SHIFT        1u
 #define EDG_REPLAY_CTRL_ABORT_MASK         0x00000002u
 
-/* REPLAY_STATUS */
+/* REPLAY_STATUS, read only */
 #define EDG_REPLAY_STATUS_ACTIVE_SHIFT     0u
 #define EDG_REPLAY_STATUS_ACTIVE_MASK      0x00000001u
 #define EDG_REPLAY_STATUS_DIVERGED_SHIFT   1u
@@ -380,20 +385,22 @@
 #define EDG_REPLAY_STATUS_REFUSED_MASK     0x00000008u
 #define EDG_REPLAY_STATUS_RESET            0x00000000u
 
-/* REPLAY_TIMEOUT, 0 disables */
+/* REPLAY_TIMEOUT, not shadowed, 0 disables */
 #define EDG_REPLAY_TIMEOUT_CYCLES_SHIFT    0u
 #define EDG_REPLAY_TIMEOUT_CYCLES_MASK     0x000FFFFFu
 #define EDG_REPLAY_TIMEOUT_RESET           0x00010000u
 
-/* REPLAY_DIV0 to REPLAY_DIV3, the divergence record in four words, DIV0 lowest */
+/* REPLAY_DIV0 to REPLAY_DIV3, read only, the divergence record in four words, DIV0 lowest */
 #define EDG_REPLAY_DIV_WORDS               4u
 #define EDG_REPLAY_DIV_RESET               0x00000000u
 
-/* channel TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED saturate at 2^32 - 1 */
+/* channel TRACE_RECORDS, TRACE_DROPPED and TRACE_SPILLED, read only
+   They saturate at 2^32 - 1 and are cleared by an arm that is taken. */
 #define EDG_TRACE_COUNTER_MAX              0xFFFFFFFFu
 #define EDG_TRACE_COUNTER_RESET            0x00000000u
 
-/* channel TRACE_DAMAGED_LO and TRACE_DAMAGED_HI, the lowest region line with a failed spill write */
+/* channel TRACE_DAMAGED_LO and TRACE_DAMAGED_HI, read only
+   The lowest region line whose spill write failed, cleared when a capture starts. */
 #define EDG_TRACE_DAMAGED_LO_SHIFT         0u
 #define EDG_TRACE_DAMAGED_LO_MASK          0xFFFFFFFFu
 #define EDG_TRACE_DAMAGED_HI_SHIFT         0u
@@ -402,7 +409,7 @@
 #define EDG_TRACE_DAMAGED_VALID_MASK       0x80000000u
 #define EDG_TRACE_DAMAGED_RESET            0x00000000u
 
-/* channel REPLAY_LENGTH */
+/* channel REPLAY_LENGTH, not shadowed */
 #define EDG_REPLAY_LENGTH_SHIFT            0u
 #define EDG_REPLAY_LENGTH_MASK             0xFFFFFFFFu
 #define EDG_REPLAY_LENGTH_RESET            0x00000000u
@@ -483,31 +490,31 @@
 #define EDG_DIVERGE_HOST                   3u
 #define EDG_DIVERGE_LOG_ERROR              4u
 
-/* host CTRL */
+/* host CTRL, write-only pulse */
 #define EDG_HOST_CTRL_RESTART_SHIFT  0u
 #define EDG_HOST_CTRL_RESTART_MASK   0x00000001u
 
-/* host WEIGHT */
+/* host WEIGHT, shadowed */
 #define EDG_HOST_WEIGHT_SHIFT       0u
 #define EDG_HOST_WEIGHT_MASK        0x000000FFu
 #define EDG_HOST_WEIGHT_RESET       1u
 
-/* host MAX_RATE */
+/* host MAX_RATE, shadowed */
 #define EDG_HOST_MAX_RATE_SHIFT     0u
 #define EDG_HOST_MAX_RATE_MASK      0x000FFFFFu
 #define EDG_HOST_MAX_RATE_RESET     0x00010000u
 
-/* host MAX_DEPTH */
+/* host MAX_DEPTH, shadowed */
 #define EDG_HOST_MAX_DEPTH_SHIFT    0u
 #define EDG_HOST_MAX_DEPTH_MASK     0x0000FFFFu
 #define EDG_HOST_MAX_DEPTH_RESET    64u
 
-/* host MIN_DEPTH */
+/* host MIN_DEPTH, shadowed */
 #define EDG_HOST_MIN_DEPTH_SHIFT    0u
 #define EDG_HOST_MIN_DEPTH_MASK     0x0000FFFFu
 #define EDG_HOST_MIN_DEPTH_RESET    16u
 
-/* host TRACKER, reset depends on the build */
+/* host TRACKER, shadowed, reset depends on the build */
 #define EDG_HOST_TRACKER_RESERVE_SHIFT  0u
 #define EDG_HOST_TRACKER_RESERVE_MASK   0x000001FFu
 #define EDG_HOST_TRACKER_CAP_SHIFT      16u
@@ -518,7 +525,8 @@
   (EDG_FIELD_SET(EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts), EDG_HOST_TRACKER_RESERVE) | \
    EDG_FIELD_SET(EDG_HOST_TRACKER_CAP_RESET(trackers), EDG_HOST_TRACKER_CAP))
 
-/* host CREDITS, each allowance 1 to 16 */
+/* host CREDITS, shadowed, each allowance 1 to 16
+   A 0 applies as 1 and a value above 16 as 16, and both read back as written. */
 #define EDG_HOST_CREDITS_READ_SHIFT   0u
 #define EDG_HOST_CREDITS_READ_MASK    0x0000001Fu
 #define EDG_HOST_CREDITS_WRITE_SHIFT  8u
@@ -527,7 +535,7 @@
 #define EDG_HOST_CREDITS_MAX          16u
 #define EDG_HOST_CREDITS_RESET        0x00001010u
 
-/* host STATUS */
+/* host STATUS, read only */
 #define EDG_HOST_STATUS_FATAL_SHIFT        0u
 #define EDG_HOST_STATUS_FATAL_MASK         0x00000001u
 #define EDG_HOST_STATUS_ACTIVE_SHIFT       1u
@@ -538,12 +546,12 @@
 #define EDG_HOST_STATUS_OUTSTANDING_MASK   0x0001FF00u
 #define EDG_HOST_STATUS_RESET              0x00000000u
 
-/* host MIN_RATE[c] */
+/* host MIN_RATE[c], shadowed */
 #define EDG_HOST_MIN_RATE_SHIFT     0u
 #define EDG_HOST_MIN_RATE_MASK      0x000FFFFFu
 #define EDG_HOST_MIN_RATE_RESET     0x00000000u
 
-/* host ERR_LOG, any write clears it */
+/* host ERR_LOG, read only, any write clears it */
 #define EDG_HOST_ERR_LOG_VALID_SHIFT  0u
 #define EDG_HOST_ERR_LOG_VALID_MASK   0x00000001u
 #define EDG_HOST_ERR_LOG_CODE_SHIFT   1u
@@ -552,7 +560,7 @@
 #define EDG_HOST_ERR_LOG_TAG_MASK     0x0000FF00u
 #define EDG_HOST_ERR_LOG_RESET        0x00000000u
 
-/* counters wrap at 2^32 and reset to 0 */
+/* host REQ_COUNT, RSP_COUNT, ERR_COUNT and channel GRANTS to POISON wrap at 2^32 */
 #define EDG_COUNTER_RESET           0x00000000u
 
 #endif

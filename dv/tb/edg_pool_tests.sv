@@ -635,7 +635,7 @@ package edg_pool_tests_pkg;
             tb_error($sformatf("EXT_CMD code %0d raised IRQ EXTENT_DONE", code));
           env.read(hdr("EDG_REG_STATUS"), value);
           if (env.field(value, "EDG_STATUS_EXT_BUSY") != 0)
-            tb_error($sformatf("EXT_CMD code %0d set STATUS.extent_busy", code));
+            tb_error($sformatf("EXT_CMD code %0d set STATUS.ext_busy", code));
         end
       env.agent[0].push(OP_RD, random_line(0, 22, 0));
       env.agent[0].push(OP_RD, random_line(0, 21, 0));
@@ -677,7 +677,7 @@ package edg_pool_tests_pkg;
       end
       env.read(hdr("EDG_REG_STATUS"), value);
       if (env.field(value, "EDG_STATUS_EXT_BUSY") != 1)
-        tb_error("extent_commands: STATUS.extent_busy is clear during the release");
+        tb_error("extent_commands: STATUS.ext_busy is clear during the release");
       env.extent_wait(hdr("EDG_EXT_CMD_RELEASE"), 1, 23, 0, expected, status);
       env.extent_pool[0][23] = -1;
       env.write(env.hreg(0, "EDG_HREG_MAX_RATE"), hdr("EDG_HOST_MAX_RATE_RESET"));
