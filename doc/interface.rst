@@ -328,7 +328,7 @@ An R or B completes its entry at memory. RRESP or BRESP SLVERR gives ERR 4 and D
 
 Issue order depends on the mode:
 
-* Live mode. A command whose line has no earlier uncompleted command issues in commit order. A command that waited on its line is woken in the cycle after its predecessor completes and is offered for issue the cycle after that, ahead of new commands, except that a ready new command takes its turn after four woken commands in a row. Commands to different lines may therefore pass each other.
+* Live mode. A command whose line has no earlier uncompleted command issues in commit order. A command that waited on its line is woken in the second cycle after its predecessor's R or B handshake and is offered for issue the cycle after that, ahead of new commands, except that a ready new command takes its turn after four woken commands in a row. Commands to different lines may therefore pass each other.
 * Capture and replay. Commands issue strictly in commit order, and a queue head whose channel line is in flight on its channel is not eligible, so a committed command never waits on its line in the issue queue and a host repeating one line delays only its own requests. See Trace capture and replay for when these rules hold.
 
 Quality of service
@@ -623,7 +623,7 @@ The capture rule holds from the start to the stop, and during replay:
 * A host is not granted on a channel in two consecutive cycles, because the line of the entry behind its head is not known in time. This rule also holds while capture is armed, so a host alone on a channel is served at half rate at most while capture is armed, runs or replays.
 * Every command committed under the rule issues on AXI strictly in commit order, and a command committed after the rule ends never issues ahead of one committed under it.
 
-The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. For a pick in cycle t it compares the head with the grant committed in cycle t-1 and with the grant picked in cycle t-1, which commits in cycle t, and looks up a counting filter of 2048 buckets as it stood in cycle t-1. The bucket of a pool line is the XOR of its bits [10:0], [21:11] and [32:22] and of bits [35:33] zero-extended, so lines p and p XOR 0x4008 always share a bucket. The filter holds every command committed under the rule from the end of its commit cycle until the end of the cycle of its R or B, and an R and a B of one bucket in one cycle lower its count by two. A grant picked while the rule holds is committed under the rule, also when its registered grant falls after the stop. At about 120 commands in flight, about 6% of heads find their bucket taken by another line and wait for up to one memory round trip. A head that waits is granted once no command of its bucket is in flight, in its turn among the other candidates, so it is never starved. Every command committed after the rule ends, woken or new, issues after every command committed under it. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal its logged commit records, in order, for as long as capture runs.
+The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. For a pick in cycle t it compares the head with the grant committed in cycle t-1 and with the grant picked in cycle t-1, which commits in cycle t, and looks up a counting filter of 2048 buckets as it stood in cycle t-1. The bucket of a pool line is the XOR of its bits [10:0], [21:11] and [32:22] and of bits [35:33] zero-extended, so lines p and p XOR 0x4008 always share a bucket. The filter holds every command committed under the rule from the end of its commit cycle until the end of the second cycle after its R or B, and an R and a B of one bucket in one cycle lower its count by two. A grant picked while the rule holds is committed under the rule, also when its registered grant falls after the stop. At about 120 commands in flight, about 6% of heads find their bucket taken by another line and wait for up to one memory round trip. A head that waits is granted once no command of its bucket is in flight, in its turn among the other candidates, so it is never starved. Every command committed after the rule ends, woken or new, issues after every command committed under it. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal its logged commit records, in order, for as long as capture runs.
 
 Ring and spill
 --------------

@@ -254,6 +254,7 @@ module edg_hazard
   end
 
   // cam flags
+  // the waiting flags are read only by the checker and the order proof
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q     <= '0;

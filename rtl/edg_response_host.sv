@@ -141,7 +141,7 @@ module edg_response_host
   end
 
   // The source is picked a cycle ahead from what each source will hold, so
-  // the port stage is only the 5:1 mux. An error head that pops now is not
+  // the port stage is only the source mux. An error head that pops now is not
   // picked again until the next head shows. Responses of a fatal host are
   // picked without a credit and dropped, so their tags and staging slots
   // still come back.

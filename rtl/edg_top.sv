@@ -448,7 +448,6 @@ module edg_top
         .regs_tracker_reserve_i           (regs_tracker_reserve),
         .regs_tracker_cap_i               (regs_tracker_cap),
         .regs_tracker_log_reserve_i       (regs_config.log_reserve),
-        .ingress_fatal_i                  (ingress_fatal),
         .tracker_arbiter_entry_ok_o       (tracker_arbiter_entry_ok),
         .tracker_arbiter_log_entry_ok_o   (tracker_arbiter_log_entry_ok),
         .tracker_arbiter_free_entry_o     (tracker_arbiter_free_entry),

@@ -9,7 +9,6 @@ module edg_tracker
     input logic [      NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_reserve_i,
     input logic [      NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_tracker_cap_i,
     input logic [TRACKER_COUNT_W-1:0]                      regs_tracker_log_reserve_i,
-    input logic [      NUM_HOSTS-1:0]                      ingress_fatal_i,
 
     // allocation
     output logic   [     NUM_HOSTS-1:0] tracker_arbiter_entry_ok_o,
@@ -81,7 +80,7 @@ module edg_tracker
 
   localparam int unsigned ENTRY_W = (TRACKERS > 1) ? unsigned'($clog2(TRACKERS)) : 1;
 
-  // entries, free list and per-host use
+  // entries, free pool and per-host use
   logic [ENTRY_W-1:0] free_entry;
   logic [ENTRY_W-1:0] issue_index;
   opcode_e issue_opcode;
@@ -307,11 +306,10 @@ module edg_tracker
 
   assign tracker_regs_event_o = event_q;
 
-  // Responses of a fatal host still move through staging, where the response
-  // unit drops them and releases their tags. Single beats make rlast constant.
+  // single beats make rlast constant
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;
-  assign unused_inputs = ^{ingress_fatal_i, mem_pool_rlast_i};
+  logic unused_rlast;
+  assign unused_rlast = mem_pool_rlast_i;
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -7,20 +7,21 @@ module edg_tracker_complete
     input logic clk,
     input logic rst_n,
 
-    // axi4 responses
-    // verilator lint_off UNUSEDSIGNAL
-    // ids above the entry count are never issued, the checker asserts it
+    // axi4 responses, ids above the entry count are never issued and the checker asserts it
     input  logic                    mem_pool_bvalid_i,
     output logic                    pool_mem_bready_o,
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [TRACKER_ID_W-1:0] mem_pool_bid_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [             1:0] mem_pool_bresp_i,
     input  logic                    mem_pool_rvalid_i,
     output logic                    pool_mem_rready_o,
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [TRACKER_ID_W-1:0] mem_pool_rid_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [      DATA_W-1:0] mem_pool_rdata_i,
     input  logic [             1:0] mem_pool_rresp_i,
     input  logic                    mem_pool_ruser_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // read-data buffer write port
     output logic                 complete_buffer_write_o,

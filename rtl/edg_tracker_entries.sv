@@ -18,7 +18,7 @@ module edg_tracker_entries
     input logic arbiter_entries_alloc_i,
     input logic [REQUESTER_ID_W-1:0] arbiter_entries_alloc_requester_i,
     // verilator lint_off UNUSEDSIGNAL
-    // line, arrival and sequence of the grant belong to the hazard unit and the trace
+    // the line, arrival, sequence and capture flags of the grant are not kept in the entry
     input grant_t arbiter_entries_grant_i,
     // verilator lint_on UNUSEDSIGNAL
 

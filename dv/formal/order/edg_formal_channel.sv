@@ -92,7 +92,6 @@ module edg_formal_channel
       .regs_tracker_reserve_i           (reserve_i),
       .regs_tracker_cap_i               (cap_i),
       .regs_tracker_log_reserve_i       (log_reserve_i),
-      .ingress_fatal_i                  ('0),
       .tracker_arbiter_entry_ok_o       (entry_ok_o),
       .tracker_arbiter_log_entry_ok_o   (log_entry_ok_o),
       .tracker_arbiter_free_entry_o     (free_entry_o),

@@ -107,7 +107,6 @@ module tb_edg_tracker_bench
       .regs_tracker_reserve_i           (reserve),
       .regs_tracker_cap_i               (cap),
       .regs_tracker_log_reserve_i       (log_reserve),
-      .ingress_fatal_i                  ('0),
       .tracker_arbiter_entry_ok_o       (entry_ok),
       .tracker_arbiter_log_entry_ok_o   (log_entry_ok),
       .tracker_arbiter_free_entry_o     (free_entry),
