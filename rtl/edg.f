@@ -1,4 +1,5 @@
 rtl/edg_pkg.sv
+rtl/common/edg_ram_asap7_pkg.sv
 rtl/common/edg_fifo.sv
 rtl/common/edg_rr_arbiter.sv
 rtl/common/edg_ram_1rw.sv

@@ -26,12 +26,11 @@ package edg_pkg;
   localparam int unsigned CHANNEL_HASH_LOW = 12;
   localparam int unsigned CHANNEL_HASH_HIGH = 24;
 
-  // sizes of the largest build; smaller builds leave the top entries unused
+  // sizes of the largest build, of which smaller builds use the low entries
   localparam int unsigned MAX_HOSTS = 8;
   localparam int unsigned HOST_ID_W = 3;
   localparam int unsigned MAX_CHANNELS = 4;
   localparam int unsigned CHANNEL_ID_W = 2;
-  localparam int unsigned MAX_TRACKERS = 256;
   localparam int unsigned TRACKER_ID_W = 8;
   localparam int unsigned TRACKER_COUNT_W = TRACKER_ID_W + 1;
   localparam int unsigned REQUESTER_ID_W = 4;
@@ -44,7 +43,6 @@ package edg_pkg;
   localparam int unsigned DATA_SLOT_W = 4;
   localparam int unsigned CREDIT_W = 5;
   localparam int unsigned WDATA_W = DATA_W + MASK_W + 1;
-  localparam int unsigned RDATA_W = DATA_W + 1;
   localparam int unsigned ERROR_QUEUE_DEPTH = MAX_OUTSTANDING;
   localparam int unsigned STAGING_DEPTH = 4;
 
@@ -55,7 +53,7 @@ package edg_pkg;
   localparam int unsigned MAP_WORDS = EXTENTS / 2;
   localparam int unsigned MAP_WORD_W = 32;
 
-  // qos: rates are lines per cycle in unsigned 4.16 fixed point
+  // qos, rates in lines per cycle as unsigned 4.16 fixed point
   localparam int unsigned RATE_FRAC_W = 16;
   localparam int unsigned RATE_W = 20;
   localparam int unsigned DEPTH_W = 16;
@@ -185,7 +183,7 @@ package edg_pkg;
     logic                   epoch;
   } header_t;
 
-  // next_same_line: the entry behind the head targets the head's line
+  // next_same_line is set when the entry behind the head targets the same line
   typedef struct packed {
     logic    valid;
     logic    more;
@@ -308,7 +306,7 @@ package edg_pkg;
   localparam int unsigned CAUSE_W = 3;
   // a log command carries its ring line index in {slot, tag} of its header
   localparam int unsigned LOG_INDEX_W = DATA_SLOT_W + TAG_W;
-  // age a queue head must reach before a grant while a host or range trigger is armed
+  // age a queue head must reach before a grant while capture is armed
   localparam int unsigned CUT_HOLD = 8;
 
   typedef enum logic [2:0] {
@@ -498,7 +496,7 @@ package edg_pkg;
     logic [DATA_W-1:0] data;
   } log_line_t;
 
-  // channel selection: low bits of the pool line XOR two higher fields
+  // channel of a pool line, its low bits XOR two higher fields
   function automatic logic [CHANNEL_ID_W-1:0] channel_of(
       input logic [POOL_LINE_W-1:0] pool_line, input int unsigned channel_bits);
     logic [CHANNEL_ID_W-1:0] channel;
@@ -539,6 +537,9 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TIME_LO = 16'h0024;
   localparam logic [APB_ADDR_W-1:0] REG_TIME_HI = 16'h0028;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_OWNERS = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_ENTRY = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_CMD = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_STATUS = 16'h004C;
   localparam logic [APB_ADDR_W-1:0] REG_TRACE_CTRL = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] REG_TRACE_STATUS = 16'h0084;
   localparam logic [APB_ADDR_W-1:0] REG_TRACE_HOST_MASK = 16'h0088;
@@ -558,11 +559,7 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_REPLAY_STATUS = 16'h00C4;
   localparam logic [APB_ADDR_W-1:0] REG_REPLAY_TIMEOUT = 16'h00C8;
   localparam logic [APB_ADDR_W-1:0] REG_REPLAY_DIV0 = 16'h00D0;
-  localparam logic [APB_ADDR_W-1:0] REG_EXT_ENTRY = 16'h0044;
-  localparam logic [APB_ADDR_W-1:0] REG_EXT_CMD = 16'h0048;
-  localparam logic [APB_ADDR_W-1:0] REG_EXT_STATUS = 16'h004C;
   localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE = 16'h0100;
-  localparam logic [APB_ADDR_W-1:0] REG_HOST_STRIDE = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_BASE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_STRIDE = 16'h0040;
 

@@ -1,4 +1,6 @@
-module edg_ram_1r1w_asap7 #(
+module edg_ram_1r1w_asap7
+  import edg_ram_asap7_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 513,
     parameter  int unsigned DEPTH  = 192,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -12,65 +14,7 @@ module edg_ram_1r1w_asap7 #(
     output logic [ WIDTH-1:0] read_data_o
 );
 
-  // macro shapes with simulation models in syn/macro_models
-  localparam int unsigned SHAPE_32X46 = 0;
-  localparam int unsigned SHAPE_64X64 = 1;
-  localparam int unsigned SHAPE_128X64 = 2;
-  localparam int unsigned SHAPES = 3;
-
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      SHAPE_32X46: return 32;
-      SHAPE_64X64: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      SHAPE_32X46: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  // footprint in square nm, the SIZE of each macro in its LEF in $FLOW_HOME/platforms/asap7/lef
-  function automatic longint unsigned shape_footprint(input int unsigned shape);
-    case (shape)
-      SHAPE_32X46: return 64'd6080 * 64'd16800;
-      SHAPE_64X64: return 64'd8360 * 64'd28000;
-      default: return 64'd8360 * 64'd33600;
-    endcase
-  endfunction
-
-  function automatic longint unsigned shape_macros(input int unsigned shape);
-    int unsigned rows;
-    int unsigned columns;
-    rows    = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
-    columns = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
-    return 64'(rows) * 64'(columns);
-  endfunction
-
-  function automatic longint unsigned shape_area(input int unsigned shape);
-    return shape_macros(shape) * shape_footprint(shape);
-  endfunction
-
-  // least macro area, then fewest macros
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    logic        less_area;
-    logic        same_area;
-    logic        fewer_macros;
-    best = 0;
-    for (int unsigned shape = 1; shape < SHAPES; shape++) begin
-      less_area    = shape_area(shape) < shape_area(best);
-      same_area    = shape_area(shape) == shape_area(best);
-      fewer_macros = shape_macros(shape) < shape_macros(best);
-      if (less_area || (same_area && fewer_macros)) best = shape;
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
+  localparam int unsigned SHAPE = best_shape(SHAPE_32X46, SHAPE_128X64, DEPTH, WIDTH);
   localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
   localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

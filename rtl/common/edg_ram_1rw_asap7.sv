@@ -1,4 +1,6 @@
-module edg_ram_1rw_asap7 #(
+module edg_ram_1rw_asap7
+  import edg_ram_asap7_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 512,
     parameter  int unsigned DEPTH  = 2048,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
@@ -11,70 +13,7 @@ module edg_ram_1rw_asap7 #(
     output logic [ WIDTH-1:0] read_data_o
 );
 
-  // macro shapes with simulation models in syn/macro_models
-  localparam int unsigned SHAPE_64X256 = 0;
-  localparam int unsigned SHAPE_256X256 = 1;
-  localparam int unsigned SHAPE_2048X39 = 2;
-  localparam int unsigned SHAPE_256X32 = 3;
-  localparam int unsigned SHAPES = 4;
-
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      SHAPE_64X256: return 64;
-      SHAPE_256X256: return 256;
-      SHAPE_2048X39: return 2048;
-      default: return 256;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      SHAPE_64X256: return 256;
-      SHAPE_256X256: return 256;
-      SHAPE_2048X39: return 39;
-      default: return 32;
-    endcase
-  endfunction
-
-  // footprint in square nm, the SIZE of each macro in its LEF in $FLOW_HOME/platforms/asap7/lef
-  function automatic longint unsigned shape_footprint(input int unsigned shape);
-    case (shape)
-      SHAPE_64X256: return 64'd33250 * 64'd46800;
-      SHAPE_256X256: return 64'd33250 * 64'd84000;
-      SHAPE_2048X39: return 64'd20330 * 64'd166600;
-      default: return 64'd8360 * 64'd42000;
-    endcase
-  endfunction
-
-  function automatic longint unsigned shape_macros(input int unsigned shape);
-    int unsigned rows;
-    int unsigned columns;
-    rows    = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
-    columns = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
-    return 64'(rows) * 64'(columns);
-  endfunction
-
-  function automatic longint unsigned shape_area(input int unsigned shape);
-    return shape_macros(shape) * shape_footprint(shape);
-  endfunction
-
-  // least macro area, then fewest macros
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    logic        less_area;
-    logic        same_area;
-    logic        fewer_macros;
-    best = 0;
-    for (int unsigned shape = 1; shape < SHAPES; shape++) begin
-      less_area    = shape_area(shape) < shape_area(best);
-      same_area    = shape_area(shape) == shape_area(best);
-      fewer_macros = shape_macros(shape) < shape_macros(best);
-      if (less_area || (same_area && fewer_macros)) best = shape;
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
+  localparam int unsigned SHAPE = best_shape(SHAPE_64X256, SHAPE_256X32, DEPTH, WIDTH);
   localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
   localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

@@ -6,6 +6,7 @@ syn/macro_models/fakeram7_64x256.sv
 syn/macro_models/fakeregfile_128x64.sv
 syn/macro_models/fakeregfile_32x46.sv
 syn/macro_models/fakeregfile_64x64.sv
+rtl/common/edg_ram_asap7_pkg.sv
 rtl/common/edg_ram_1rw_asap7.sv
 rtl/common/edg_ram_1r1w_asap7.sv
 rtl/common/edg_ram_1rw.sv
