@@ -97,138 +97,137 @@ module edg_ingress
   end
 
   // port state
-  logic                                                             active_q;
-  logic                                                             active_d;
-  logic                                                             fatal_q;
-  logic                                                             fatal_d;
-  fatal_e                                                           cause_q;
-  fatal_e                                                           cause_d;
-  logic                                                             link_up_q;
-  logic                                                             link_fall;
-  logic                                                             restart_accept;
-  logic          [                OUTSTANDING_W:0]                  outstanding_q;
-  logic          [                       TAGS-1:0]                  tag_busy_q;
-  logic          [                       TAGS-1:0]                  tag_set;
-  logic          [                       TAGS-1:0]                  tag_clear;
+  logic                                                active_q;
+  logic                                                active_d;
+  logic                                                fatal_q;
+  logic                                                fatal_d;
+  fatal_e                                              cause_q;
+  fatal_e                                              cause_d;
+  logic                                                link_up_q;
+  logic                                                link_fall;
+  logic                                                restart_accept;
+  logic          [   OUTSTANDING_W:0]                  outstanding_q;
+  logic          [          TAGS-1:0]                  tag_busy_q;
+  logic          [          TAGS-1:0]                  tag_set;
+  logic          [          TAGS-1:0]                  tag_clear;
 
   // credits
-  logic          [                   CREDIT_W-1:0]                  held_read_q;
-  logic          [                   CREDIT_W-1:0]                  held_write_q;
-  logic                                                             read_credit_q;
-  logic                                                             write_credit_q;
-  logic                                                             read_credit_d;
-  logic                                                             write_credit_d;
-  logic                                                             read_use_i0;
-  logic                                                             write_use_i0;
-  logic          [              STAGE_COUNT_W-1:0]                  reads_in_ingress;
-  logic          [              STAGE_COUNT_W-1:0]                  writes_in_ingress;
-  logic          [                   CREDIT_W-1:0]                  read_max_q;
-  logic          [                   CREDIT_W-1:0]                  write_max_q;
-  logic          [                   CREDIT_W-1:0]                  read_max_d;
-  logic          [                   CREDIT_W-1:0]                  write_max_d;
-  logic          [               NUM_CHANNELS-1:0][   CREDIT_W-1:0] reads_next;
-  logic          [               NUM_CHANNELS-1:0][   CREDIT_W-1:0] slots_next;
-  logic          [               NUM_CHANNELS-1:0]                  pop_read;
-  logic          [               MAX_CHANNELS-1:0][   CREDIT_W-1:0] reads_pad;
-  logic          [               MAX_CHANNELS-1:0][   CREDIT_W-1:0] slots_pad;
-  logic          [             MAX_CHANNELS/2-1:0][   CREDIT_W-1:0] reads_pair;
-  logic          [             MAX_CHANNELS/2-1:0][   CREDIT_W-1:0] slots_pair;
-  logic          [                   CREDIT_W-1:0]                  read_max_early;
-  logic          [                   CREDIT_W-1:0]                  write_max_early;
-  logic                                                             read_max_falls;
-  logic                                                             write_max_falls;
-  logic          [                      SUM_W-1:0]                  read_sum;
-  logic          [                      SUM_W-1:0]                  write_sum;
-  logic                                                             read_room;
-  logic                                                             write_room;
-  logic                                                             read_allow;
-  logic                                                             write_allow;
-  logic                                                             credit_hold;
-  logic                                                             backpressed_q;
+  logic          [      CREDIT_W-1:0]                  held_read_q;
+  logic          [      CREDIT_W-1:0]                  held_write_q;
+  logic                                                read_credit_q;
+  logic                                                write_credit_q;
+  logic                                                read_credit_d;
+  logic                                                write_credit_d;
+  logic                                                read_use_i0;
+  logic                                                write_use_i0;
+  logic          [ STAGE_COUNT_W-1:0]                  reads_in_ingress;
+  logic          [ STAGE_COUNT_W-1:0]                  writes_in_ingress;
+  logic          [      CREDIT_W-1:0]                  read_max_q;
+  logic          [      CREDIT_W-1:0]                  write_max_q;
+  logic          [      CREDIT_W-1:0]                  read_max_d;
+  logic          [      CREDIT_W-1:0]                  write_max_d;
+  logic          [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] reads_next;
+  logic          [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] slots_next;
+  logic          [  NUM_CHANNELS-1:0]                  pop_read;
+  logic          [  MAX_CHANNELS-1:0][   CREDIT_W-1:0] reads_pad;
+  logic          [  MAX_CHANNELS-1:0][   CREDIT_W-1:0] slots_pad;
+  logic          [MAX_CHANNELS/2-1:0][   CREDIT_W-1:0] reads_pair;
+  logic          [MAX_CHANNELS/2-1:0][   CREDIT_W-1:0] slots_pair;
+  logic          [      CREDIT_W-1:0]                  read_max_early;
+  logic          [      CREDIT_W-1:0]                  write_max_early;
+  logic                                                read_max_falls;
+  logic                                                write_max_falls;
+  logic          [         SUM_W-1:0]                  read_sum;
+  logic          [         SUM_W-1:0]                  write_sum;
+  logic                                                read_room;
+  logic                                                write_room;
+  logic                                                read_allow;
+  logic                                                write_allow;
+  logic                                                credit_hold;
+  logic                                                backpressed_q;
 
   // capture, I1
-  logic                                                             capture_enable_i0;
-  logic                                                             read_i0;
-  logic                                                             write_i0;
-  logic                                                             credit_ok_i0;
-  logic                                                             request_valid_i1_q;
-  capture_t                                                         capture_i1_q;
-  wdata_t                                                           wdata_i1_q;
-  logic                                                             opcode_known_i1;
-  logic                                                             tag_busy_i1;
-  fatal_e                                                           check_cause_i1;
-  logic                                                             live_i1;
-  logic                                                             accept_i1;
-  fatal_e                                                           new_cause;
-  request_t                                                         request_i1;
-  logic                                                             request_pulse_q;
+  logic                                                capture_enable_i0;
+  logic                                                read_i0;
+  logic                                                write_i0;
+  logic                                                credit_ok_i0;
+  logic                                                request_valid_i1_q;
+  capture_t                                            capture_i1_q;
+  wdata_t                                              wdata_i1_q;
+  logic                                                opcode_known_i1;
+  logic                                                tag_busy_i1;
+  fatal_e                                              check_cause_i1;
+  logic                                                live_i1;
+  logic                                                accept_i1;
+  fatal_e                                              new_cause;
+  request_t                                            request_i1;
+  logic                                                request_pulse_q;
 
   // skid and lookup
-  logic                                                             skid_valid_q;
-  request_t                                                         request_skid_q;
-  wdata_t                                                           wdata_skid_q;
-  logic                                                             skid_load;
-  logic                                                             skid_data_load;
-  logic                                                             lookup_data_load;
-  logic                                                             lookup_issue;
-  request_t                                                         lookup_request;
-  wdata_t                                                           lookup_wdata;
+  logic                                                skid_valid_q;
+  request_t                                            request_skid_q;
+  wdata_t                                              wdata_skid_q;
+  logic                                                skid_load;
+  logic                                                skid_data_load;
+  logic                                                lookup_data_load;
+  logic                                                lookup_issue;
+  request_t                                            lookup_request;
+  wdata_t                                              lookup_wdata;
 
   // map read, I2, and check, I3
-  logic                                                             request_valid_i2_q;
-  request_t                                                         request_i2_q;
-  wdata_t                                                           wdata_i2_q;
-  logic                                                             request_valid_i3_q;
-  request_t                                                         request_i3_q;
-  wdata_t                                                           wdata_i3_q;
-  extent_entry_t                                                    map_entry_i3;
-  logic                                                             right_i3;
-  logic                                                             trace_i3;
-  logic          [                POOL_LINE_W-1:0]                  pool_line_i3;
-  decode_t                                                          decode_i3;
-  logic          [               CHANNEL_ID_W-1:0]                  channel_i3;
+  logic                                                request_valid_i2_q;
+  request_t                                            request_i2_q;
+  wdata_t                                              wdata_i2_q;
+  logic                                                request_valid_i3_q;
+  request_t                                            request_i3_q;
+  wdata_t                                              wdata_i3_q;
+  extent_entry_t                                       map_entry_i3;
+  logic                                                right_i3;
+  logic                                                trace_i3;
+  logic          [   POOL_LINE_W-1:0]                  pool_line_i3;
+  decode_t                                             decode_i3;
+  logic          [  CHANNEL_ID_W-1:0]                  channel_i3;
 
   // capture triggers
-  logic                                                             skid_armed_q;
-  logic                                                             armed_i2_q;
-  logic                                                             armed_i3_q;
-  logic                                                             skidded_i2_q;
-  logic                                                             skidded_i3_q;
-  logic                                                             trigger_ok_i3;
-  logic                                                             trigger_host_i3;
-  logic                                                             trigger_range_i3;
-  logic                                                             trigger_wait_host_q;
-  logic                                                             trigger_wait_range_q;
-  logic          [                     TIME_W-1:0]                  trigger_wait_arrival_q;
-  logic                                                             trigger_host_q;
-  logic                                                             trigger_range_q;
-  logic          [                     TIME_W-1:0]                  trigger_arrival_q;
+  logic                                                skid_armed_q;
+  logic                                                armed_i2_q;
+  logic                                                armed_i3_q;
+  logic                                                skidded_i2_q;
+  logic                                                skidded_i3_q;
+  logic                                                trigger_ok_i3;
+  logic                                                trigger_host_i3;
+  logic                                                trigger_range_i3;
+  logic                                                trigger_wait_host_q;
+  logic                                                trigger_wait_range_q;
+  logic          [        TIME_W-1:0]                  trigger_wait_arrival_q;
+  logic                                                trigger_host_q;
+  logic                                                trigger_range_q;
+  logic          [        TIME_W-1:0]                  trigger_arrival_q;
 
   // enqueue, I4
-  logic                                                             request_valid_i4_q;
-  decode_t                                                          decode_i4_q;
-  wdata_t                                                           wdata_i4_q;
-  logic          [               NUM_CHANNELS-1:0]                  push_i3;
-  logic          [               NUM_CHANNELS-1:0]                  push_read_i4_q;
-  logic          [               NUM_CHANNELS-1:0]                  push_write_i4_q;
-  logic                                                             drop_i4;
-  logic                                                             write_i4;
-  logic          [               NUM_CHANNELS-1:0]                  queue_push;
-  logic          [               NUM_CHANNELS-1:0]                  bank_write;
-  header_t       [               NUM_CHANNELS-1:0]                  queue_header;
-  logic          [               NUM_CHANNELS-1:0][DATA_SLOT_W-1:0] bank_slot;
-  logic          [               NUM_CHANNELS-1:0][   CREDIT_W-1:0] queued_reads;
-  logic          [               NUM_CHANNELS-1:0][   CREDIT_W-1:0] slots_used;
-  logic          [               NUM_CHANNELS-1:0]                  bank_read;
+  logic                                                request_valid_i4_q;
+  decode_t                                             decode_i4_q;
+  wdata_t                                              wdata_i4_q;
+  logic          [  NUM_CHANNELS-1:0]                  push_i3;
+  logic          [  NUM_CHANNELS-1:0]                  push_read_i4_q;
+  logic          [  NUM_CHANNELS-1:0]                  push_write_i4_q;
+  logic                                                drop_i4;
+  logic                                                write_i4;
+  logic          [  NUM_CHANNELS-1:0]                  queue_push;
+  logic          [  NUM_CHANNELS-1:0]                  bank_write;
+  header_t       [  NUM_CHANNELS-1:0]                  queue_header;
+  logic          [  NUM_CHANNELS-1:0][DATA_SLOT_W-1:0] bank_slot;
+  logic          [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] queued_reads;
+  logic          [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] slots_used;
+  logic          [  NUM_CHANNELS-1:0]                  bank_read;
 
   // error queue
-  error_entry_t                                                     error_push_entry;
-  error_entry_t                                                     error_head;
-  logic                                                             error_empty;
+  error_entry_t                                        error_push_entry;
+  error_entry_t                                        error_head;
+  logic                                                error_empty;
   // verilator lint_off UNUSEDSIGNAL
   // the queue holds every outstanding request, so only the checker looks at its fill state
-  logic                                                             error_full;
-  logic          [$clog2(ERROR_QUEUE_DEPTH+1)-1:0]                  error_count;
+  logic                                                error_full;
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic is_read(input logic [OPCODE_W-1:0] opcode);
@@ -290,7 +289,7 @@ module edg_ingress
   assign request_i1.line    = capture_i1_q.line;
   assign request_i1.arrival = regs_ingress_time_i;
 
-  // fatal causes, the lowest code wins within a cycle
+  // fatal causes, a message cause ahead of the others
   assign link_fall          = link_up_q && !host_pool_link_up_i;
 
   always_comb begin
@@ -586,7 +585,9 @@ module edg_ingress
       .head_o     (error_head),
       .empty_o    (error_empty),
       .full_o     (error_full),
-      .count_o    (error_count)
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   assign ingress_response_error_o.valid = !error_empty;

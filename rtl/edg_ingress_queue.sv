@@ -20,10 +20,6 @@ module edg_ingress_queue
   header_t                       storage_head;
   logic                          storage_empty;
   logic    [STORAGE_COUNT_W-1:0] storage_count;
-  // verilator lint_off UNUSEDSIGNAL
-  // overflow is caught by the checker from the push and pop handshakes
-  logic                          storage_full;
-  // verilator lint_on UNUSEDSIGNAL
   logic                          head_load;
   logic                          head_from_push;
   logic    [       CREDIT_W-1:0] queued_reads_q;
@@ -48,7 +44,10 @@ module edg_ingress_queue
       .pop_i      (storage_pop),
       .head_o     (storage_head),
       .empty_o    (storage_empty),
-      .full_o     (storage_full),
+      // verilator lint_off PINCONNECTEMPTY
+      // the credit rule keeps the queue from overflowing, which the checker asserts
+      .full_o     (),
+      // verilator lint_on PINCONNECTEMPTY
       .count_o    (storage_count)
   );
 

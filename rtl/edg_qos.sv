@@ -58,9 +58,8 @@ module edg_qos
   logic        [   NUM_HOSTS-1:0]                max_ok;
   logic        [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] min_ok;
   logic        [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] min_active;
-  // levels and the max bucket's rate flag are read only by the bound checker
+  // levels are read only by the checker and the unit bench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [   NUM_HOSTS-1:0]                max_active;
   logic signed [     LEVEL_W-1:0]                max_level  [   NUM_HOSTS];
   logic signed [     LEVEL_W-1:0]                min_level  [NUM_CHANNELS] [NUM_HOSTS];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -77,7 +76,10 @@ module edg_qos
         .config_depth_i(regs_qos_config_i[h].max_depth),
         .debit_i       (grant_count_q[h]),
         .ok_o          (max_ok[h]),
-        .rate_active_o (max_active[h]),
+        // verilator lint_off PINCONNECTEMPTY
+        // only the min buckets' rate flags feed the load class
+        .rate_active_o (),
+        // verilator lint_on PINCONNECTEMPTY
         .level_o       (max_level[h])
     );
 

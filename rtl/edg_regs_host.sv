@@ -43,7 +43,7 @@ module edg_regs_host
                          && (32'(offset_i[3:2]) < NUM_CHANNELS) && (offset_i[1:0] == 2'b00);
   assign min_rate_channel = offset_i[3:2];
 
-  // pending copies
+  // pending and active copies
   host_config_t pending_q;
   host_config_t active_q;
   host_config_t pending_next;
@@ -115,7 +115,7 @@ module edg_regs_host
     else if (write_i) pending_q <= pending_next;
   end
 
-  // allowances of 0 and above 8 read back as written but apply as 1 and 8
+  // allowances of 0 and above the share read back as written but apply as 1 and the share
   function automatic logic [CREDIT_W-1:0] allowance(input logic [CREDIT_W-1:0] written,
                                                     input logic [CREDIT_W-1:0] limit);
     if (written == '0) return CREDIT_W'(1);

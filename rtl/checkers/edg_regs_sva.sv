@@ -39,8 +39,9 @@ module edg_regs_sva
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // outputs held in reset from its second edge on; a simulation that starts from a random state with
-  // the synchronized reset already low sees no falling edge, so its flops reset only at the first edge
+  // outputs quiet in reset from its second clock edge on. A simulation that starts from a random
+  // state with the synchronized reset already low sees no falling edge, so its flops reset only at
+  // the first clock edge.
   logic reset_edges_seen;
   initial reset_edges_seen = 1'b0;
   always @(posedge clk) reset_edges_seen <= 1'b1;
