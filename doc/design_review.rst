@@ -187,3 +187,9 @@ The architecture plan was checked against concrete failing cases before design w
        * trace_damaged_kept, an arm stopped before its start, a new start and a reset
        * dv/unit/logger testbench, case "failed spill writes, the damaged line replayed, the damage kept over an arm"
        * dv/unit/trace_control testbench, test_damaged
+   * - DR26
+     - Add A (host 0, index 5) is running when add B (host 1, index 6) is written with its access phase 4 cycles after A's, so B reaches the extent table in the cycle of A's map write. B is refused, but EXT_STATUS shows busy clear, done set and A's OK, with one done pulse, so software waiting on B believes B was added. The same happens when B meets the end of a release's drain.
+     - wrong status, lost command
+     - When a refusal and the running command's end fall in one cycle, EXT_STATUS shows busy clear, done set and NOT_READY, and one EXTENT_DONE is raised. The running command's map change still takes effect. A command cannot be accepted in another command's last cycle, because acceptance needs the idle state.
+     - * dv/unit/control extent table testbench, case refusal_at_end for an add's map write and a release's drain end, and the model's rule under random commands
+       * assertion a_refusal_shown of the extent table checker

@@ -270,7 +270,7 @@ NOT_READY  5     a command is busy or the map clear has not finished
 
 When several refusals apply, the first in the order NOT_READY, NO_OWNER, BUSY_MAP or NOT_VALID, TRACE is reported. TRACE is judged against the active TRACE_BASE in the cycle after the EXT_CMD write. A refused command changes no map. Rights and pool extent are not checked by a release, and an add does not check whether the pool extent is mapped elsewhere, so software may share a pool extent between hosts or map it at two indices of one host.
 
-EXT_STATUS.busy is set by the command write. For an add it stays set until the map write, and for a release until the drain completes. When the command ends, busy clears, done is set, EXT_STATUS.code shows the outcome and IRQ EXTENT_DONE is raised. A refused command ends the same way without a map write, and raises EXTENT_DONE too. A command written while another is busy is refused with NOT_READY without disturbing the running command. EXT_STATUS then shows busy and done set together with NOT_READY, and IRQ EXTENT_DONE is raised. The running command later reports its own outcome. A command write clears done until that command ends or is refused.
+EXT_STATUS.busy is set by the command write. For an add it stays set until the map write, and for a release until the drain completes. When the command ends, busy clears, done is set, EXT_STATUS.code shows the outcome and IRQ EXTENT_DONE is raised. A refused command ends the same way without a map write, and raises EXTENT_DONE too. A command written while another is busy is refused with NOT_READY without disturbing the running command. EXT_STATUS then shows busy and done set together with NOT_READY, and IRQ EXTENT_DONE is raised. The running command later reports its own outcome. When the running command ends in the cycle in which the refusal is taken, the cycle after the EXT_CMD write, EXT_STATUS instead shows busy clear, done set and NOT_READY, and EXTENT_DONE is raised once. The running command's map change still takes effect, but its outcome is not shown, because software waits on the later command. A command write clears done until that command ends or is refused.
 
 The map write is made no earlier than the fifth cycle after the access phase of the EXT_CMD write, and done is set in the cycle after the write for an add. A release tests its drain from the second cycle after its write.
 

@@ -501,7 +501,9 @@ tasks or comments of the bench.
      - ``tb_extent_table``, ``dv/unit/control``
      - the map clear after reset, random lookups and commands before and after a trace
        region is set, a release drain held by one slow request, a reset in mid-traffic
-       and the clear again, with every command status at least once
+       and the clear again, with every command status at least once, then a command
+       refused in the cycle an add's map write and a release's drain end
+       (refusal_at_end)
    * - qos
      - ``tb_qos``, ``dv/unit/control``
      - random grants against the bucket model, the floor from zero rates and a refill at

@@ -393,7 +393,11 @@ module edg_extent_table
         state_report_q <= '{busy: 1'b0, done: 1'b1, status: finish_status};
       end else if (command_accept) begin
         state_report_q <= '{busy: 1'b1, done: 1'b0, status: EXT_STATUS_OK};
-      end else if (command_refuse) begin
+      end
+
+      // a refusal in the last cycle of the running command wins over that command's status,
+      // because software now waits on the later write
+      if (command_refuse) begin
         state_report_q.done   <= 1'b1;
         state_report_q.status <= refuse_status;
       end

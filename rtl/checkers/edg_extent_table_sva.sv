@@ -22,6 +22,8 @@ module edg_extent_table_sva
     input extent_cmd_e                                          cmd_q,
     input logic                                                 command_idle,
     input logic                                                 command_accept,
+    input logic                                                 command_refuse,
+    input extent_status_e                                       refuse_status,
     input logic                                                 regs_extent_command_valid_i,
     input extent_state_t                                        extent_regs_state_o,
     input logic                                                 extent_regs_done_o
@@ -87,6 +89,10 @@ module edg_extent_table_sva
       |-> extent_regs_state_o.status == EXT_STATUS_OK);
   a_write_while_busy :
   assert property (map_write |-> extent_regs_state_o.busy);
+  a_refusal_shown :
+  assert property (
+      command_refuse
+      |=> extent_regs_state_o.done && (extent_regs_state_o.status == $past(refuse_status)));
 
   c_release_drain :
   cover property (map_write && (cmd_q == EXT_CMD_RELEASE));
@@ -115,6 +121,8 @@ bind edg_extent_table edg_extent_table_sva #(
     .cmd_q                         (cmd_q),
     .command_idle                  (command_idle),
     .command_accept                (command_accept),
+    .command_refuse                (command_refuse),
+    .refuse_status                 (refuse_status),
     .regs_extent_command_valid_i   (regs_extent_command_valid_i),
     .extent_regs_state_o           (extent_regs_state_o),
     .extent_regs_done_o            (extent_regs_done_o)

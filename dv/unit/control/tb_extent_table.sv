@@ -9,6 +9,10 @@ module tb_extent_table;
   localparam int unsigned COMMAND_TIMEOUT = 4000;
   localparam int unsigned DRAIN_SLACK = 6;
 
+  // table latencies with idle owners
+  localparam int unsigned ADD_WRITE_CYCLES = 4;
+  localparam int unsigned DRAIN_END_CYCLES = 3;
+
   logic clk = 1'b0;
   logic rst_n = 1'b1;
 
@@ -97,6 +101,7 @@ module tb_extent_table;
   int              lookups_checked;
   int              commands_done;
   int              releases_done;
+  int              refusals_at_end;
   int              status_seen     [        8];
   logic            random_drops;
 
@@ -230,10 +235,10 @@ module tb_extent_table;
     end
   endtask
 
-  task automatic finish_command();
+  task automatic finish_command(input logic shown);
     logic [NUM_HOSTS-1:0] owners;
     owners = active_command.owners[NUM_HOSTS-1:0];
-    if (state.status != active_expected) begin
+    if (shown && (state.status != active_expected)) begin
       fail($sformatf(
            "command %0d finished with status %0d, expected %0d",
            active_command.cmd,
@@ -259,11 +264,55 @@ module tb_extent_table;
       end
       if (active_command.cmd == EXT_CMD_RELEASE) releases_done++;
     end
-    status_seen[active_expected]++;
+    if (shown) status_seen[active_expected]++;
     commands_done++;
     command_busy = 1'b0;
     active_serial++;
     for (int h = 0; h < NUM_HOSTS; h++) active_switched[h] = 1'b0;
+  endtask
+
+  task automatic start_command(input extent_command_t cmd);
+    command_valid   = 1'b1;
+    command         = cmd;
+    active_command  = cmd;
+    active_expected = expected_status(cmd);
+    active_start    = cycle;
+    command_busy    = 1'b1;
+  endtask
+
+  // done pulse and status
+  task automatic check_done();
+    logic refused_last;
+    refused_last = refusal_expected && (refusal_cycle == cycle - 1);
+    if (command_done) begin
+      if (refused_last && state.busy) begin
+        if ((state.status != EXT_STATUS_NOT_READY) || !state.done) begin
+          fail("command during a busy one not refused as not ready");
+        end
+        status_seen[EXT_STATUS_NOT_READY]++;
+      end else if (refused_last && command_busy) begin
+        // the running command ended with the refusal, so only the refusal is shown
+        if ((state.status != EXT_STATUS_NOT_READY) || !state.done) begin
+          fail($sformatf(
+               "refusal at the end of command %0d shows done %0d status %0d, expected not ready",
+               active_command.cmd,
+               state.done,
+               state.status
+               ));
+        end
+        status_seen[EXT_STATUS_NOT_READY]++;
+        refusals_at_end++;
+        finish_command(1'b0);
+      end else if (command_busy) begin
+        finish_command(1'b1);
+      end else begin
+        fail("done pulse with no command");
+      end
+      refusal_expected = 1'b0;
+    end else if (refused_last) begin
+      fail("refused command gave no done pulse");
+      refusal_expected = 1'b0;
+    end
   endtask
 
   // one cycle of the bench, between the falling and the rising edge
@@ -274,23 +323,7 @@ module tb_extent_table;
     done_events   = '0;
     command_valid = 1'b0;
 
-    // status
-    if (command_done) begin
-      if (refusal_expected && (refusal_cycle == cycle - 1) && state.busy) begin
-        if ((state.status != EXT_STATUS_NOT_READY) || !state.done) begin
-          fail("command during a busy one not refused as not ready");
-        end
-        status_seen[EXT_STATUS_NOT_READY]++;
-      end else if (command_busy) begin
-        finish_command();
-      end else begin
-        fail("done pulse with no command");
-      end
-      refusal_expected = 1'b0;
-    end else if (refusal_expected && (refusal_cycle == cycle - 1)) begin
-      fail("refused command gave no done pulse");
-      refusal_expected = 1'b0;
-    end
+    check_done();
     if (command_busy && (cycle - active_start > COMMAND_TIMEOUT)) begin
       fail("command did not finish");
       command_busy = 1'b0;
@@ -334,12 +367,7 @@ module tb_extent_table;
       extent_command_t cmd;
       cmd = random_command();
       if (!command_busy) begin
-        command_valid   = 1'b1;
-        command         = cmd;
-        active_command  = cmd;
-        active_expected = expected_status(cmd);
-        active_start    = cycle;
-        command_busy    = 1'b1;
+        start_command(cmd);
       end else if ($urandom_range(15) == 0) begin
         command_valid    = 1'b1;
         command          = cmd;
@@ -460,11 +488,116 @@ module tb_extent_table;
     if (limit >= 5000) fail("bench did not settle");
   endtask
 
+  // a bench cycle with no stimulus of its own
+  task automatic quiet_cycle();
+    @(negedge clk);
+    cycle++;
+    lookup        = '0;
+    drop          = '0;
+    done_events   = '0;
+    command_valid = 1'b0;
+    check_done();
+  endtask
+
+  // one lookup, compared with the model and then dropped
+  task automatic check_map(input int host, input int index);
+    lookup[host] = '{valid: 1'b1, index: EXTENT_INDEX_W'(index)};
+    quiet_cycle();
+    quiet_cycle();
+    if ((result[host].entry != map_model[host][index])
+        || (result[host].epoch != epoch_model[host])) begin
+      fail($sformatf(
+           "host %0d index %0d: result %h epoch %0d, expected %h epoch %0d",
+           host,
+           index,
+           result[host].entry,
+           result[host].epoch,
+           map_model[host][index],
+           epoch_model[host]
+           ));
+    end
+    drop[host] = '{valid: 1'b1, epoch: result[host].epoch};
+    quiet_cycle();
+  endtask
+
+  // second command in the last cycle of an add or of a release's drain
+  task automatic refusal_at_end(input extent_cmd_e running);
+    extent_command_t first;
+    extent_command_t second;
+    logic            held_epoch;
+    int              refusals_before;
+    int              complete_cycle;
+    int              second_cycle;
+
+    first = '{
+        cmd: running,
+        owners: 8'h01,
+        index: 12'd5,
+        pool_extent: 12'h021,
+        read: 1'b1,
+        write: 1'b1
+    };
+    second = '{
+        cmd: EXT_CMD_ADD,
+        owners: 8'h02,
+        index: 12'd6,
+        pool_extent: 12'h022,
+        read: 1'b1,
+        write: 1'b0
+    };
+    idle = '1;
+    held_epoch = epoch_model[0];
+    refusals_before = refusals_at_end;
+
+    // one request of the owner holds the drain
+    quiet_cycle();
+    if (running == EXT_CMD_RELEASE) begin
+      lookup[0] = '{valid: 1'b1, index: first.index};
+      quiet_cycle();
+      quiet_cycle();
+      if (!result[0].entry.valid) fail("held request found no entry to release");
+      held_epoch = result[0].epoch;
+      inflight_model[0][held_epoch]++;
+      quiet_cycle();
+    end
+
+    start_command(first);
+    if (active_expected != EXT_STATUS_OK) fail("first command would be refused");
+    complete_cycle = cycle + 20;
+    second_cycle   = cycle + ADD_WRITE_CYCLES;
+    if (running == EXT_CMD_RELEASE) second_cycle = complete_cycle + DRAIN_END_CYCLES;
+
+    while (cycle < second_cycle + 8) begin
+      quiet_cycle();
+      if ((running == EXT_CMD_RELEASE) && (cycle == complete_cycle)) begin
+        done_events[0][0] = '{valid: 1'b1, host: 0, epoch: held_epoch};
+        inflight_model[0][held_epoch]--;
+      end
+      if (cycle == second_cycle) begin
+        if (!command_busy) fail("first command ended before the second was written");
+        if ((running == EXT_CMD_ADD) && !(stall[0] && write_pending[0])) begin
+          fail("add made no map write in the cycle of the second command");
+        end
+        command_valid    = 1'b1;
+        command          = second;
+        refusal_expected = 1'b1;
+        refusal_cycle    = cycle;
+      end
+    end
+
+    if (refusals_at_end != refusals_before + 1) begin
+      fail($sformatf("command %0d: the second command's refusal did not meet its end", running));
+    end
+    check_map(0, 32'(first.index));
+    check_map(1, 32'(second.index));
+  endtask
+
   initial begin
     errors          = 0;
     lookups_checked = 0;
     commands_done   = 0;
     releases_done   = 0;
+    refusals_at_end = 0;
     trace_base      = '0;
     cycle           = 0;
     random_drops    = 1'b1;
@@ -503,12 +636,7 @@ module tb_extent_table;
           read: 1'b1,
           write: 1'b1
       };
-      command_valid = 1'b1;
-      command = cmd;
-      active_command = cmd;
-      active_expected = expected_status(cmd);
-      active_start = cycle;
-      command_busy = 1'b1;
+      start_command(cmd);
       settle();
       random_drops = 1'b0;
       lookup[0]    = '{valid: 1'b1, index: 12'd100};
@@ -531,13 +659,8 @@ module tb_extent_table;
       if (inflight.size() == 1) inflight[0].due = cycle + 1000;
       cmd.cmd         = EXT_CMD_RELEASE;
       cmd.owners      = 8'h01;
-      command_valid   = 1'b1;
-      command         = cmd;
-      active_command  = cmd;
-      active_expected = expected_status(cmd);
-      active_start    = cycle;
-      command_busy    = 1'b1;
-      wait_cycles     = 0;
+      start_command(cmd);
+      wait_cycles = 0;
       while (command_busy && (wait_cycles < 1200)) begin
         @(negedge clk);
         cycle++;
@@ -559,8 +682,14 @@ module tb_extent_table;
     run(5000, 70, 5);
     settle();
 
-    $display("lookups checked %0d, commands %0d, releases %0d", lookups_checked, commands_done,
-             releases_done);
+    // refusals at the end of a command, from clear maps
+    apply_reset();
+    check_clear();
+    refusal_at_end(EXT_CMD_ADD);
+    refusal_at_end(EXT_CMD_RELEASE);
+
+    $display("lookups checked %0d, commands %0d, releases %0d, refusals at an end %0d",
+             lookups_checked, commands_done, releases_done, refusals_at_end);
     $display("statuses ok %0d busy map %0d trace %0d not valid %0d no owner %0d not ready %0d",
              status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
              status_seen[5]);
