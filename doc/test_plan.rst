@@ -987,8 +987,8 @@ and at most two may be waived. Three are listed, so the other 48 must be killed.
      - equivalent
      - A loop bound one past NUM_HOSTS in the arbiter. ``dv/mutants/prove_equivalent.py``
        proved it equivalent with eqy on the arbiter at two hosts and four trackers (PASS,
-       9,395 partitions). The proof was made before the last change of the arbiter's
-       deficit round robin and has not been repeated on the current RTL.
+       9,399 partitions). Each partition is tried first by a SAT check of depth 4 and
+       then, if that does not decide it, by an SMT proof of the same depth.
    * - M22
      - waived
      - The load enable of a data-only register of the tracker's completion stage on the B

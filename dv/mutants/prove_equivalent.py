@@ -14,6 +14,10 @@ prep -top {top}
 read_slang {package} {sources} {gate} {parameters} --top {top}
 prep -top {top}
 
+[strategy sat]
+use sat
+depth {depth}
+
 [strategy sby]
 use sby
 depth {depth}
@@ -30,6 +34,7 @@ def main():
     parser.add_argument("--depth", type=int, default=4)
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--work", default="build/mutants/equivalence")
+    parser.add_argument("--jobs", type=int, default=8, help="partitions proved in parallel")
     args = parser.parse_args()
 
     rows = [line.split("\t") for line in pathlib.Path(args.table).read_text().splitlines()
@@ -50,7 +55,7 @@ def main():
                            sources=" ".join(str(pathlib.Path(item).resolve()) for item in args.source),
                            parameters=" ".join(f"-G {item}" for item in args.parameter))
     (work / "proof.eqy").write_text(config)
-    result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", "8"], cwd=work, capture_output=True, text=True)
+    result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", str(args.jobs)], cwd=work, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     verdict = "equivalent" if result.returncode == 0 and "PASS" in result.stdout else "not proved"
     print(f"{args.id}: {verdict} (see {work / 'eqy.log'})")
