@@ -21,10 +21,13 @@ module edg_replay_control
 
     // idle pool
     // verilator lint_off UNUSEDSIGNAL
-    // only the outstanding counts of the hosts and the idle flags of the channels apply
+    // only the outstanding counts of the hosts apply
     input host_state_t          [   NUM_HOSTS-1:0] ingress_replay_state_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                                    extent_replay_busy_i,
     input logic                                    trace_replay_busy_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the idle flags of the channels apply
     input trace_channel_state_t [NUM_CHANNELS-1:0] log_replay_state_i,
     // verilator lint_on UNUSEDSIGNAL
 

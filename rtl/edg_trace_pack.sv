@@ -19,7 +19,7 @@ module edg_trace_pack
 
     // commits
     // verilator lint_off UNUSEDSIGNAL
-    // class, order and entry of a grant are not logged
+    // class, order, entry, data slot and epoch of a grant are not logged
     input grant_t             arbiter_pack_commit_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic   [SEQ_W-1:0] arbiter_pack_next_seq_i,

@@ -195,8 +195,7 @@ module edg_trace_ring
   assign fill_distance = fill_index - read_index_q;
   assign mark_distance = mark_index_q - read_index_q;
   assign mark_reached = present_read && mark_valid_q && (read_index_q == mark_index_q);
-  assign mark_take = fill && fill_failed &&
-      (!mark_valid_q || mark_reached || (fill_distance < mark_distance));
+  assign mark_take = fill && fill_failed && (!mark_valid_q || (fill_distance < mark_distance));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -75,10 +75,6 @@ module edg_trace_spill
   // verilator lint_on UNUSEDSIGNAL
   logic [       DATA_W-1:0] stage_head_data;
   logic                     stage_empty;
-  // verilator lint_off UNUSEDSIGNAL
-  // overflow is excluded by the room test and checked by the checker
-  logic                     stage_full;
-  // verilator lint_on UNUSEDSIGNAL
   logic [STAGE_COUNT_W-1:0] stage_count;
   logic [STAGE_COUNT_W-1:0] stage_ungranted_q;
   logic [STAGE_COUNT_W-1:0] stage_granted_q;
@@ -97,7 +93,10 @@ module edg_trace_spill
       .pop_i      (stage_pop),
       .head_o     (stage_head),
       .empty_o    (stage_empty),
-      .full_o     (stage_full),
+      // verilator lint_off PINCONNECTEMPTY
+      // the room test keeps the buffer from overflowing
+      .full_o     (),
+      // verilator lint_on PINCONNECTEMPTY
       .count_o    (stage_count)
   );
 
@@ -163,7 +162,7 @@ module edg_trace_spill
     end
   end
 
-  // staged lines granted and not yet read by the tracker
+  // staged lines waiting for a grant, and granted ones not yet read by the tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_ungranted_q <= '0;

@@ -1,7 +1,7 @@
 module edg_replay_control_sva
   import edg_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned NUM_HOSTS    = 8,
     parameter int unsigned NUM_CHANNELS = 4
 ) (
     input logic clk,
@@ -14,12 +14,16 @@ module edg_replay_control_sva
     input logic                                     replay_regs_diverged_o,
     input logic                                     replay_regs_done_o,
     input logic                                     trace_replay_busy_i,
+    input logic [POOL_EXTENT_W-1:0]                 regs_replay_trace_base_i,
+    input logic [TRACKER_COUNT_W-1:0]               regs_replay_log_reserve_i,
+    input host_state_t [NUM_HOSTS-1:0]              ingress_replay_state_i,
+    input logic                                     extent_replay_busy_i,
+    input trace_channel_state_t [NUM_CHANNELS-1:0]  log_replay_state_i,
     input replay_command_t                          replay_channel_command_o,
     input replay_channel_state_t [NUM_CHANNELS-1:0] replay_control_state_i,
     input logic                                     replay_trace_active_o,
 
     // internal state
-    input logic pool_idle,
     input logic start_take,
     input logic start_refuse,
     input logic done_all
@@ -28,7 +32,9 @@ module edg_replay_control_sva
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_known :
+  default disable iff (!rst_n);
+
+  a_known :
   assert property (!$isunknown(
       {
         replay_regs_status_o,
@@ -39,9 +45,24 @@ module edg_replay_control_sva
       }
   ));
 
-  // start
+  // start, with the idle pool judged from the inputs
+  logic idle_inputs;
+
+  always_comb begin
+    idle_inputs = (regs_replay_trace_base_i != '0) && (regs_replay_log_reserve_i != '0) &&
+        !extent_replay_busy_i && !trace_replay_busy_i && !replay_trace_active_o;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      idle_inputs = idle_inputs && (ingress_replay_state_i[h].outstanding == '0);
+    end
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      idle_inputs = idle_inputs && log_replay_state_i[c].idle;
+    end
+  end
+
   a_start_idle :
-  assert property (start_take |-> pool_idle && !trace_replay_busy_i && !replay_trace_active_o);
+  assert property (start_take |-> idle_inputs);
+  a_start_when_idle :
+  assert property (regs_replay_command_i.replay_start && idle_inputs |-> start_take);
   a_start_pulse :
   assert property (replay_channel_command_o.start |-> replay_channel_command_o.active && $past(
       start_take
@@ -117,10 +138,14 @@ bind edg_replay_control edg_replay_control_sva #(
     .replay_regs_diverged_o  (replay_regs_diverged_o),
     .replay_regs_done_o      (replay_regs_done_o),
     .trace_replay_busy_i     (trace_replay_busy_i),
+    .regs_replay_trace_base_i(regs_replay_trace_base_i),
+    .regs_replay_log_reserve_i(regs_replay_log_reserve_i),
+    .ingress_replay_state_i  (ingress_replay_state_i),
+    .extent_replay_busy_i    (extent_replay_busy_i),
+    .log_replay_state_i      (log_replay_state_i),
     .replay_channel_command_o(replay_channel_command_o),
     .replay_control_state_i  (replay_control_state_i),
     .replay_trace_active_o   (replay_trace_active_o),
-    .pool_idle               (pool_idle),
     .start_take              (start_take),
     .start_refuse            (start_refuse),
     .done_all                (done_all)

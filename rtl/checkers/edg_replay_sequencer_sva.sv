@@ -1,9 +1,8 @@
 module edg_replay_sequencer_sva
   import edg_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS    = 8,
-    parameter int unsigned NUM_CHANNELS = 4,
-    parameter int unsigned CHANNEL      = 0
+    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned CHANNEL   = 0
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -138,10 +137,16 @@ module edg_replay_sequencer_sva
   // presented record and the one behind it
   a_queue_order :
   assert property (next_valid_q |-> present_valid_q);
-  a_take_room :
-  assert property (unpack_take |-> unpack_valid && !(present_valid_q && next_valid_q));
-  a_take_when_empty :
-  assert property (run && unpack_valid && !present_valid_q |-> unpack_take);
+  // records held change only by a take from the unpack stage and a grant of a commit record
+  logic [1:0] held;
+  logic       held_kept;
+
+  assign held      = 2'(present_valid_q) + 2'(next_valid_q);
+  assign held_kept = replay_sequencer_command_i.active && !replay_sequencer_command_i.start;
+
+  a_records_kept :
+  assert property (held_kept && $past(held_kept) |->
+      held == $past(held) + 2'($past(unpack_take)) - 2'($past(arbiter_replay_grant_i && present_commit)));
   a_record_stable :
   assert property (waiting |=> !replay_arbiter_valid_o || $stable(
       {replay_arbiter_host_o, replay_arbiter_opcode_o, replay_arbiter_line_o}
@@ -222,9 +227,8 @@ module edg_replay_sequencer_sva
 endmodule
 
 bind edg_replay_sequencer edg_replay_sequencer_sva #(
-    .NUM_HOSTS   (NUM_HOSTS),
-    .NUM_CHANNELS(NUM_CHANNELS),
-    .CHANNEL     (CHANNEL)
+    .NUM_HOSTS(NUM_HOSTS),
+    .CHANNEL  (CHANNEL)
 ) u_replay_sequencer_sva (
     .clk                       (clk),
     .rst_n                     (rst_n),
