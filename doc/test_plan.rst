@@ -349,6 +349,20 @@ interrupt.
      - 44
      - the lowest failed spill line is kept, an arm stopped before its start keeps it, the
        start of a host-triggered capture clears it, and reset clears it (DR25)
+   * - replay_stop_before_marked
+     - both
+     - 76
+     - a log whose last line holds the last commit and the stop record, with the region line
+       after it answered SLVERR and held at memory, replayed ten times with the last commit
+       sent from 4 cycles before to 5 cycles after that answer; each replay is done with no
+       divergence and IRQ MEM_ERROR, with the model's commit count, the captured AXI order
+       and every response as captured (DR24)
+   * - trace_damage_lowered
+     - both
+     - 45
+     - two spill writes of one channel answered with errors, the B of the lower line held
+       until the higher one's has been taken; TRACE_DAMAGED and TRACE_STATUS.damaged against
+       the model after each B, the log and IRQ MEM_ERROR (DR25)
 
 Capture rule tests
 ------------------
@@ -367,9 +381,10 @@ the R or B of X and not only for its issue.
 Note that capture_rule_strict_issue holds its commands at the memory model's AR and AW,
 which is behind the hazard unit. The hazard unit has issued the command committed under
 the rule before the second command is woken, so the order at AXI is kept by the
-tracker's issue queue and the hold of a woken entry by strict issue is not reached at
-the top level (``edg_hazard_sva.c_strict_holds_wake``, a known miss). The hazard bench
-drives that case.
+tracker's issue queue. capture_rule_strict_wake keeps twelve commands committed under
+the rule waiting behind the held one, more than the tracker's issue stage takes, so that
+they still wait in the hazard unit when the live command is woken and strict issue holds
+it there (``edg_hazard_sva.c_strict_holds_wake``).
 
 .. list-table::
    :header-rows: 1
@@ -409,6 +424,14 @@ drives that case.
        line picked in live mode while the memory model holds AR and AW; the command
        committed under the rule is presented first, and the log equals the AXI sequence
        (CR-8)
+   * - capture_rule_strict_wake
+     - both
+     - 86
+     - one command passes held AR and AW, twelve reads of other buckets commit under the
+       rule and wait behind it, and after a stop a second command to the first line is
+       picked in live mode; the first command's R or B wakes it while the reads still wait,
+       the reads issue in commit order and the woken command after all of them, and the
+       log equals the AXI sequence (CR-8, for a read and for a write)
 
 Known failures
 --------------
@@ -703,15 +726,7 @@ the known-issues list of the README names it. Four points are excluded:
 * ``edg_trace_logger_sva.c_marked_after_marked``, because a replay diverges at its
   first marked line and every channel then leaves replay
 
-Three points are known misses:
-
-* ``edg_hazard_sva.c_strict_holds_wake``, which needs a stop or the end of a
-  replay while a live command waits on a line behind an entry committed under
-  the capture rule in the hazard unit (see Capture rule tests)
-* ``edg_replay_sequencer_sva.c_done_before_marked``, a channel done while a
-  marked line already waits in its unpack stage
-* ``edg_trace_logger_sva.c_damage_lowered``, which needs two failed spill writes
-  in one capture with the lower one answered last
+No point is a known miss at present.
 
 .. list-table::
    :header-rows: 1

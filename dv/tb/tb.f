@@ -7,6 +7,7 @@ dv/tb/edg_pool_tests.sv
 dv/tb/edg_trace_tests.sv
 dv/tb/edg_replay_tests.sv
 dv/tb/edg_capture_rule_tests.sv
+dv/tb/edg_cover_tests.sv
 dv/tb/edg_host_if.sv
 dv/tb/edg_apb_if.sv
 dv/tb/edg_ctrl_if.sv

@@ -9,6 +9,7 @@ module tb_edg
   import edg_trace_tests_pkg::*;
   import edg_replay_tests_pkg::*;
   import edg_capture_rule_tests_pkg::*;
+  import edg_cover_tests_pkg::*;
 #(
     parameter int NUM_HOSTS = 8,
     parameter int NUM_CHANNELS = 4,
@@ -256,7 +257,7 @@ module tb_edg
   end
 
   edg_env        env;
-  edg_capture_rule_tests tests;
+  edg_cover_tests tests;
 
   // cycle count, watchdog, model errors
   longint        cycle_limit;

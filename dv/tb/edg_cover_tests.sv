@@ -1,0 +1,344 @@
+package edg_cover_tests_pkg;
+  import edg_tb_pkg::*;
+  import edg_env_pkg::*;
+  import edg_tests_pkg::*;
+  import edg_pool_tests_pkg::*;
+  import edg_trace_tests_pkg::*;
+  import edg_replay_tests_pkg::*;
+  import edg_capture_rule_tests_pkg::*;
+
+  localparam int STRICT_READS = 12;
+
+  class edg_cover_tests extends edg_capture_rule_tests;
+
+    function new(edg_env env);
+      super.new(env);
+    endfunction
+
+    virtual task run(string name);
+      case (name)
+        "capture_rule_strict_wake":  strict_wake();
+        "replay_stop_before_marked": stop_before_marked();
+        "trace_damage_lowered":      damage_lowered();
+        default:                     super.run(name);
+      endcase
+    endtask
+
+    // a line of the channel whose bucket no line of the list uses
+    function longint line_clear_of(longint taken[$]);
+      longint line;
+      for (int tries = 0; tries < 256; tries++) begin
+        bit clash;
+        line  = line_x();
+        clash = 1'b0;
+        foreach (taken[i]) if (bucket_of(pool(line)) == bucket_of(pool(taken[i]))) clash = 1'b1;
+        if (!clash) return line;
+      end
+      tb_error("no line of a free bucket found on the channel");
+      return line;
+    endfunction
+
+    // X passes the address gate, the reads of Y commit under the rule and pile up behind it, and a
+    // second X commits in live mode after the stop. X's R then wakes the second X while Y still
+    // waits to issue, so strict issue must hold the woken command back.
+    task strict_wake();
+      rule_bring_up();
+      for (int round = 0; round < 2; round++) begin
+        string         what;
+        longint        x;
+        longint        y        [$];
+        longint        taken    [$];
+        longint        start;
+        longint        deadline;
+        longint        opened;
+        rule_command_t first;
+        rule_command_t second;
+        rule_command_t strict   [STRICT_READS];
+        bit            found;
+        bit            placed;
+        what = $sformatf("capture_rule_strict_wake round %0d", round);
+        x    = line_x();
+        taken.push_back(x);
+        y.delete();
+        for (int i = 0; i < STRICT_READS; i++) begin
+          y.push_back(line_clear_of(taken));
+          taken.push_back(y[i]);
+        end
+
+        capture_defaults();
+        trace_arm(1'b1, what);
+        env.cycles(40);
+        sent_under_rule = 0;
+
+        edg_mem_address_gate(channel, 1);
+        mark_sends();
+        start = cycle_now + 20;
+        send(host_a, round == 0 ? OP_RD : OP_WR, x, start);
+        for (int i = 0; i < STRICT_READS; i++) send(host_b, OP_RD, y[i], start + 1 + i);
+        env.agent[host_a].push(round == 0 ? OP_WR : OP_RD, x, '1, 1'b0, start + 2);
+
+        // stop once every Y has committed, long before X's R or B
+        wait_until(start + UNLOADED + 2 * STRICT_READS + 4);
+        trace_stop();
+
+        deadline = start + UNLOADED + MEMORY_LATENCY + 400;
+        while (!command_at(x, start, first) || first.done < 0) begin
+          if (cycle_now > deadline) break;
+          env.cycles(1);
+        end
+        env.cycles(16);
+        opened = cycle_now;
+        edg_mem_address_gate(channel, -1);
+        wait_hosts(what);
+
+        trace_wait_stopped(20000, what);
+        quiesce();
+        trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), what);
+        if (edg_trace_result(channel, RESULT_COMMITS) != sent_under_rule)
+          tb_error($sformatf(
+                   "%s: %0d commits logged on channel %0d, X and the %0d reads of Y are meant to commit under the rule",
+                   what, edg_trace_result(channel, RESULT_COMMITS), channel, STRICT_READS));
+
+        // X answered behind the closed gate, and everything else presented after it opened
+        find({what, ", X"}, x, start, first, found);
+        if (!found) continue;
+        expect_placed({what, ", X"}, first, start);
+        placed = first.done >= 0 && first.done < opened;
+        for (int i = 0; i < STRICT_READS; i++) begin
+          find($sformatf("%s, Y%0d", what, i), y[i], start, strict[i], found);
+          if (!found) placed = 1'b0;
+          else if (strict[i].issued < opened) placed = 1'b0;
+        end
+        find({what, ", second X"}, x, first.issued + 1, second, found);
+        if (!found) continue;
+        if (!placed || second.issued < opened)
+          tb_error($sformatf(
+                   "%s: X answered in cycle %0d and the gate opened in %0d, so the reads of Y did not wait at the gate",
+                   what, first.done, opened));
+        expect_held({what, ", second X"}, second, first);
+
+        // the reads of Y in commit order, and the woken second X behind all of them
+        for (int i = 1; i < STRICT_READS; i++)
+          if (strict[i].issued <= strict[i-1].issued)
+            tb_error($sformatf("%s: Y%0d presented in cycle %0d, not after Y%0d in cycle %0d", what,
+                               i, strict[i].issued, i - 1, strict[i-1].issued));
+        for (int i = 0; i < STRICT_READS; i++)
+          if (second.issued < strict[i].issued)
+            tb_error($sformatf(
+                     "%s: the second X, woken after the rule ended, was presented in cycle %0d ahead of Y%0d, committed under it, in cycle %0d",
+                     what, second.issued, i, strict[i].issued));
+        $display("%s: X answered in cycle %0d, gate opened in %0d, Y from %0d to %0d, second X in %0d",
+                 what, first.done, opened, strict[0].issued, strict[STRICT_READS-1].issued,
+                 second.issued);
+      end
+      env.finish("capture_rule_strict_wake");
+    endtask
+
+    // The last line of one channel's log holds its last commit and the stop record, and the region
+    // line after it fails its log read, which is held at memory. The host of the last commit sends
+    // it close to the cycle in which that read is answered, at an offset stepped from one replay to
+    // the next, so that in some replay the stop record ends the channel while the marked line
+    // waits behind it.
+    task stop_before_marked();
+      string  what;
+      int     channel;
+      int     total;
+      int     owner;
+      longint last;
+      bit [127:0] records[$];
+      what    = "replay_stop_before_marked";
+      channel = env.channels - 1;
+      edg_mem_config(100, 24, 150, 150);
+      env.bring_up();
+      trace_setup();
+
+      // streams of one channel, trimmed so that the last line holds one commit and the stop
+      make_streams(env.hosts == 8 ? 12 : 40, 400, 300, 1'b0, 1'b1, channel);
+      total = 0;
+      for (int h = 0; h < env.hosts; h++) total += streams[h].size();
+      while (total % 4 != 0) begin
+        void'(streams[0].pop_back());
+        total--;
+      end
+      capture_streams(300, 4, 200000);
+      match_owners();
+      if (captured[channel].size() != total)
+        tb_error($sformatf("%s: channel %0d committed %0d of the %0d requests sent to it", what,
+                           channel, captured[channel].size(), total));
+      last = edg_trace_spill_count(channel) - 1;
+      read_log(channel, int'(last) + 1, records);
+      if (record_field(records[4*last], "TYPE") != rh("EDG_RECORD_COMMIT") ||
+          record_field(records[4*last+1], "TYPE") != rh("EDG_RECORD_STOP"))
+        tb_error($sformatf("%s: region line %0d of channel %0d holds record types %0d and %0d, not a commit and the stop",
+                           what, last, channel, record_field(records[4*last], "TYPE"),
+                           record_field(records[4*last+1], "TYPE")));
+      owner = captured_host[channel][total-1];
+      if (captured_index[channel][total-1] != streams[owner].size() - 1)
+        tb_error($sformatf("%s: the last commit is request %0d of host %0d, not its last", what,
+                           captured_index[channel][total-1], owner));
+
+      for (int delay = -4; delay < 6; delay++)
+        stop_before_marked_replay($sformatf("%s, delay %0d", what, delay), channel, total, owner,
+                                  last, delay);
+      env.finish("replay_stop_before_marked");
+    endtask
+
+    task stop_before_marked_replay(string what, int channel, int total, int owner, longint last,
+                                   int delay);
+      int         lengths[4];
+      longint     start;
+      longint     answer;
+      int         value;
+      int         late;
+      request_t   held;
+      request_t   requests[$];
+      bit [127:0] expected;
+      edg_mem_config(100, 24, 0, 0);
+      start = cycle_now;
+      while (log_outstanding() != 0 && cycle_now - start < 5000) @(posedge env.ctrl.clk);
+      void'(edg_mem_restore(cycle_now));
+      edg_mem_fault(channel, edg_log_address(last + 1), 0, hdr("EDG_AXI_RESP_SLVERR"), 0,
+                    FAULT_DATA_KEEP);
+      edg_mem_hold_line(channel, log_pool(channel, last + 1));
+      for (int c = 0; c < 4; c++) lengths[c] = c < env.channels ? captured[c].size() : 0;
+      lengths[channel] = total + 16;
+      set_lengths(lengths);
+      clear_irqs();
+      replay_start();
+      if (edg_replay_predict(cycle_now) != -1)
+        tb_error($sformatf("%s: the model expects channel %0d to diverge", what,
+                           edg_replay_predict(cycle_now)));
+      if (edg_replay_commits(channel) != total)
+        tb_error($sformatf("%s: the model replays %0d commit records on channel %0d, the capture has %0d",
+                           what, edg_replay_commits(channel), channel, total));
+
+      // every request but the last commit
+      for (int h = 0; h < env.hosts; h++) begin
+        requests = streams[h];
+        if (h == owner) held = requests.pop_back();
+        env.agent[h].reissue_pause_at = -1;
+        env.agent[h].record_stream(cycle_now);
+        env.agent[h].reissue(requests, 300, 4, env.agent[h].rsp_credit_permille,
+                             env.agent[h].rsp_credit_target);
+      end
+      start = cycle_now;
+      while (axi_commands[channel].size() < total - 1 ||
+             edg_mem_held_ready(channel, cycle_now) == 0 || !env.agent[owner].reissue_done() ||
+             env.agent[owner].queue.size() != 0) begin
+        if (cycle_now - start > 100000) begin
+          tb_error($sformatf("%s: %0d of %0d commands presented and %0d held log reads after %0d cycles",
+                             what, axi_commands[channel].size(), total - 1,
+                             edg_mem_held_ready(channel, cycle_now), cycle_now - start));
+          break;
+        end
+        env.cycles(1);
+      end
+      env.cycles(40);
+      if (axi_commands[channel].size() != total - 1)
+        tb_error($sformatf("%s: channel %0d presented %0d commands before the last commit was sent, the log holds %0d before it",
+                           what, channel, axi_commands[channel].size(), total - 1));
+
+      // the marked line's answer, then the last commit
+      answer = cycle_now + 8;
+      edg_mem_release_held(channel, answer);
+      held.not_before = answer + delay;
+      late            = env.agent[owner].late_sends;
+      env.agent[owner].queue.push_back(held);
+
+      wait_streams(200000, what);
+      wait_replay_end(20000, value);
+      start = cycle_now;
+      while (log_outstanding() != 0 && cycle_now - start < 5000) @(posedge env.ctrl.clk);
+      stop_recording();
+      axi_logging = 1'b0;
+
+      // done without a divergence, and the failed log read still reported
+      expect_replay_status(0, 0, 1, 0, what);
+      expect_irq(rh("EDG_IRQ_REPLAY_DONE") | rh("EDG_IRQ_REPLAY_DIVERGED") | hdr("EDG_IRQ_MEM_ERROR"),
+                 rh("EDG_IRQ_REPLAY_DONE") | hdr("EDG_IRQ_MEM_ERROR"), what);
+      if (edg_mem_faults_pending() != 0)
+        tb_error($sformatf("%s: region line %0d of channel %0d was never read", what, last + 1,
+                           channel));
+      if (env.agent[owner].late_sends != late)
+        tb_error($sformatf("%s: host %0d sent its last request after its placed cycle", what,
+                           owner));
+      edg_replay_record(expected);
+      expect_divergence(expected, what);
+      check_sequences(what);
+      for (int h = 0; h < env.hosts; h++) check_responses(h, 0, what);
+      $display("%s: the failed log read answered in cycle %0d, the last commit sent in %0d", what,
+               answer, answer + delay);
+    endtask
+
+    // pool line of region line n of a channel, under the trace base that the model holds
+    function longint log_pool(int channel, longint line);
+      return longint'(edg_pkg::pool_line_of(edg_pkg::CHANNEL_ID_W'(channel),
+                                            36'(edg_log_address(line) >> 6), env.channel_bits));
+    endfunction
+
+    // Two spill writes of one channel fail, and the B of the lower line is held until the higher
+    // one has been taken, so the damaged line must move down.
+    task damage_lowered();
+      int     channel;
+      int     irq;
+      longint low;
+      longint high;
+      longint start;
+      capture_bring_up();
+      channel = env.channels - 1;
+      low     = 3;
+      high    = 6;
+
+      edg_mem_fault(channel, edg_log_address(low), 1, hdr("EDG_AXI_RESP_SLVERR"), 0,
+                    FAULT_DATA_KEEP);
+      edg_mem_fault(channel, edg_log_address(high), 1, hdr("EDG_AXI_RESP_DECERR"), 0,
+                    FAULT_DATA_KEEP);
+      edg_mem_hold_line(channel, log_pool(channel, low));
+      background(-1, 1'b1);
+      trace_arm(1'b1, "damage lowered");
+
+      // the higher line's B first
+      start = cycle_now;
+      while (edg_mem_held_ready(channel, cycle_now) == 0 ||
+             edg_trace_damaged_line(channel, cycle_now) != high) begin
+        if (cycle_now - start > 20000) begin
+          tb_error($sformatf(
+                   "damage lowered: after %0d cycles %0d held spill writes, the model holds line %0d of channel %0d",
+                   cycle_now - start, edg_mem_held_ready(channel, cycle_now),
+                   edg_trace_damaged_line(channel, cycle_now), channel));
+          break;
+        end
+        env.cycles(1);
+      end
+      env.cycles(DAMAGE_SETTLE);
+      check_damage("higher line failed");
+
+      // then the lower one
+      edg_mem_release_held(channel, cycle_now + 1);
+      start = cycle_now;
+      while (edg_trace_damaged_line(channel, cycle_now) != low && cycle_now - start < 400)
+        env.cycles(1);
+      if (edg_trace_damaged_line(channel, cycle_now) != low)
+        tb_error($sformatf("damage lowered: the model holds line %0d of channel %0d after the held B, not %0d",
+                           edg_trace_damaged_line(channel, cycle_now), channel, low));
+      env.cycles(DAMAGE_SETTLE);
+      check_damage("lower line failed last");
+
+      env.cycles(1000);
+      trace_stop();
+      trace_wait_stopped(40000, "damage lowered");
+      quiesce();
+      trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), "damage lowered");
+      if (edg_mem_faults_pending() != 0)
+        tb_error($sformatf("damage lowered: channel %0d never spilled region lines %0d and %0d",
+                           channel, low, high));
+      check_damage("damage lowered");
+      env.read(hdr("EDG_REG_IRQ_STATUS"), irq);
+      if ((irq & hdr("EDG_IRQ_MEM_ERROR")) == 0)
+        tb_error("damage lowered: IRQ_STATUS.mem_error is clear after failed spill writes");
+      env.write(hdr("EDG_REG_IRQ_STATUS"), hdr("EDG_IRQ_MEM_ERROR"));
+      env.finish("trace_damage_lowered");
+    endtask
+  endclass
+
+endpackage
