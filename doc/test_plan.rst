@@ -363,6 +363,14 @@ interrupt.
      - two spill writes of one channel answered with errors, the B of the lower line held
        until the higher one's has been taken; TRACE_DAMAGED and TRACE_STATUS.damaged against
        the model after each B, the log and IRQ MEM_ERROR (DR25)
+   * - trace_spill_write_waits
+     - both
+     - 46
+     - the B of region line 0 of one channel held at memory while saturated hosts make it
+       spill 4096 more lines; the spill write of line 4096 reaches memory only after that B,
+       no host command reaches memory while the full ring waits, and after the release the
+       log against the AXI order, every request after the cut logged, no record lost, four
+       records a line in TRACE_SPILLED, and TRACE_STATUS and the counters against the model
 
 Capture rule tests
 ------------------
@@ -711,7 +719,7 @@ A cover point that the top-level testbench cannot reach is excluded in
 ``dv/coverage_exclusions.txt`` with its reason. A point that can be reached but
 that no run of the list hits yet is listed there as a known miss. A known miss
 is reported and does not fail the target, the target fails once it is hit, and
-the known-issues list of the README names it. Four points are excluded:
+the known-issues list of the README names it. Three points are excluded:
 
 * ``edg_trace_logger_sva.c_region_full``, because the smallest trace region
   holds 2^22 lines of each channel on the large build and 2^24 on the small
@@ -719,10 +727,6 @@ the known-issues list of the README names it. Four points are excluded:
 * ``edg_trace_logger_sva.c_clear_with_start``, because the start reaches the
   channels five cycles after the cut, never in the cycle of the arm whose clear
   it would meet, and a second arm is refused until the capture has stopped
-* ``edg_trace_logger_sva.c_write_waits``, because a spill write to a region line
-  that is a multiple of 2048 waits only while a spill write 2049 to 4096 lines
-  earlier has no B, and the memory model answers every write within a few hundred
-  cycles
 * ``edg_trace_logger_sva.c_marked_after_marked``, because a replay diverges at its
   first marked line and every channel then leaves replay
 

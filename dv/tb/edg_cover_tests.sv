@@ -9,6 +9,10 @@ package edg_cover_tests_pkg;
 
   localparam int STRICT_READS = 12;
 
+  // a spill write to this region line reuses the index of line 0
+  localparam int WAITING_LINE = 4096;
+  localparam int WAIT_HELD = 2000;
+
   class edg_cover_tests extends edg_capture_rule_tests;
 
     function new(edg_env env);
@@ -20,6 +24,7 @@ package edg_cover_tests_pkg;
         "capture_rule_strict_wake":  strict_wake();
         "replay_stop_before_marked": stop_before_marked();
         "trace_damage_lowered":      damage_lowered();
+        "trace_spill_write_waits":   spill_write_waits();
         default:                     super.run(name);
       endcase
     endtask
@@ -338,6 +343,119 @@ package edg_cover_tests_pkg;
         tb_error("damage lowered: IRQ_STATUS.mem_error is clear after failed spill writes");
       env.write(hdr("EDG_REG_IRQ_STATUS"), hdr("EDG_IRQ_MEM_ERROR"));
       env.finish("trace_damage_lowered");
+    endtask
+
+    // The B of region line 0 is held while one channel spills 4096 more lines, so the write of
+    // line 4096, which takes the same index, must wait for it with a full ring behind it.
+    task spill_write_waits();
+      string  what;
+      int     channel;
+      int     held_id;
+      longint start;
+      longint quiet_from;
+      longint quiet_commands;
+      longint released;
+      longint answered;
+      longint written;
+      longint commits;
+      longint lines;
+      what    = "trace_spill_write_waits";
+      channel = env.channels - 1;
+      env.quiet_settings();
+      edg_mem_config(20, 8, 0, 0);
+      env.bring_up();
+      trace_setup();
+      capture_defaults();
+      edg_mem_hold_line(channel, log_pool(channel, 0));
+
+      // every host saturates the one channel
+      for (int h = 0; h < env.hosts; h++) begin
+        env.agent[h].target_channel = channel;
+        saturate(h);
+      end
+      env.cycles(500);
+      trace_arm(1'b1, what);
+
+      // lines 0 to 4095 at memory, every B in but the held one
+      start = cycle_now;
+      while (edg_trace_spill_count(channel) < WAITING_LINE || axi_log_outstanding[channel] != 1) begin
+        if (edg_trace_spill_count(channel) > WAITING_LINE || cycle_now - start > 200000) break;
+        env.cycles(1);
+      end
+      if (edg_trace_spill_count(channel) != WAITING_LINE || axi_log_outstanding[channel] != 1)
+        tb_error($sformatf("%s: channel %0d at %0d spill writes with %0d log commands open, after %0d cycles",
+                           what, channel, edg_trace_spill_count(channel),
+                           axi_log_outstanding[channel], cycle_now - start));
+      $display("%s: region lines 0 to %0d written by cycle %0d", what, WAITING_LINE - 1, cycle_now);
+
+      // the ring fills behind the waiting write, and the lossless hold then stops the hosts
+      start          = cycle_now;
+      quiet_commands = edg_mem_count(channel, COUNT_COMMANDS);
+      quiet_from     = cycle_now;
+      do begin
+        env.cycles(1);
+        if (edg_mem_count(channel, COUNT_COMMANDS) != quiet_commands) begin
+          quiet_commands = edg_mem_count(channel, COUNT_COMMANDS);
+          quiet_from     = cycle_now;
+        end
+        if (edg_trace_spill_count(channel) != WAITING_LINE || axi_log_outstanding[channel] != 1) begin
+          tb_error($sformatf("%s: region line %0d written in cycle %0d, %0d cycles into the wait, with the B of line 0 held",
+                             what, WAITING_LINE, cycle_now, cycle_now - start));
+          break;
+        end
+      end while (cycle_now - quiet_from < WAIT_HELD && cycle_now - start < 200000);
+      if (cycle_now - quiet_from < WAIT_HELD)
+        tb_error($sformatf("%s: host commands still reach memory %0d cycles into the wait", what,
+                           cycle_now - start));
+      $display("%s: the write of line %0d waited %0d cycles, the last %0d with no host command",
+               what, WAITING_LINE, cycle_now - start, cycle_now - quiet_from);
+
+      // the held B, then the waiting write
+      held_id = -1;
+      for (int id = 0; id < 256; id++) if (axi_log_id[channel][id]) held_id = id;
+      released = cycle_now + 1;
+      edg_mem_release_held(channel, released);
+      answered = -1;
+      written  = -1;
+      start    = cycle_now;
+      while (written < 0 && cycle_now - start < 5000) begin
+        env.cycles(1);
+        if (answered < 0 && held_id >= 0 && !axi_log_id[channel][held_id]) answered = cycle_now;
+        if (edg_trace_spill_count(channel) > WAITING_LINE) written = cycle_now;
+      end
+      if (written < 0 || answered < 0 || written <= answered)
+        tb_error($sformatf("%s: B of region line 0 (id %0d) seen in cycle %0d and the write of line %0d in cycle %0d, after the release in cycle %0d",
+                           what, held_id, answered, WAITING_LINE, written, released));
+      $display("%s: released in cycle %0d, B of line 0 in cycle %0d, AW of line %0d in cycle %0d",
+               what, released, answered, WAITING_LINE, written);
+
+      // the ring drains under load, then the capture ends with every host idle
+      env.cycles(3000);
+      for (int h = 0; h < env.hosts; h++) env.random_traffic(h, 1'b0);
+      for (int h = 0; h < env.hosts; h++) env.wait_idle(h, 60000);
+      trace_stop();
+      trace_wait_stopped(60000, what);
+      quiesce();
+      trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), what);
+
+      // every request of the channel logged, four records a line with the start and stop
+      commits = edg_trace_result(channel, RESULT_COMMITS);
+      lines   = edg_trace_result(channel, RESULT_LINES);
+      if (commits != edg_trace_result(channel, RESULT_POST_CUT))
+        tb_error($sformatf("%s: %0d commit records on channel %0d, the model has %0d requests after the cut",
+                           what, commits, channel, edg_trace_result(channel, RESULT_POST_CUT)));
+      if (edg_trace_result(channel, RESULT_LOST) != 0 || edg_trace_result(channel, RESULT_GAPS) != 0)
+        tb_error($sformatf("%s: %0d records lost in %0d gaps in lossless mode", what,
+                           edg_trace_result(channel, RESULT_LOST),
+                           edg_trace_result(channel, RESULT_GAPS)));
+      if (lines != (commits + 5) / 4 || lines <= WAITING_LINE)
+        tb_error($sformatf("%s: %0d lines spilled for %0d commit records", what, lines, commits));
+      if (edg_trace_result(channel, RESULT_RING_MOST) < ring_lines - 4)
+        tb_error($sformatf("%s: the ring held at most %0d of %0d lines", what,
+                           edg_trace_result(channel, RESULT_RING_MOST), ring_lines));
+      if (status_bit(last_status, "LOST") || status_bit(last_status, "DAMAGED"))
+        tb_error($sformatf("%s: TRACE_STATUS 0x%03x after a lossless capture", what, last_status));
+      env.finish("trace_spill_write_waits");
     endtask
   endclass
 
