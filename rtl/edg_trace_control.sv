@@ -139,13 +139,28 @@ module edg_trace_control
   assign window_start_taken = state_idle ? regs_trace_config_i.window_start : config_q.window_start;
   assign window_end_taken = state_idle ? regs_trace_config_i.window_end : config_q.window_end;
 
+  // Each difference is formed in two halves, the upper one for either borrow of the lower,
+  // because synthesis otherwise builds one 48-bit ripple chain, which misses the clock.
+  localparam int unsigned LOW_W = TIME_W / 2;
+
+  function automatic logic [TIME_W-1:0] time_difference(input logic [TIME_W-1:0] minuend,
+                                                        input logic [TIME_W-1:0] subtrahend);
+    logic [         LOW_W:0] low;
+    logic [TIME_W-LOW_W-1:0] high;
+    logic [TIME_W-LOW_W-1:0] high_borrow;
+    low         = {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]};
+    high        = minuend[TIME_W-1:LOW_W] - subtrahend[TIME_W-1:LOW_W];
+    high_borrow = minuend[TIME_W-1:LOW_W] + ~subtrahend[TIME_W-1:LOW_W];
+    return {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_offset_q <= '0;
       window_length_q <= '0;
     end else if (track) begin
-      window_offset_q <= regs_trace_time_i - window_start_taken;
-      window_length_q <= window_end_taken - window_start_taken;
+      window_offset_q <= time_difference(regs_trace_time_i, window_start_taken);
+      window_length_q <= time_difference(window_end_taken, window_start_taken);
     end
   end
 
