@@ -2,8 +2,13 @@
 set clock_period 2780
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# The whole block is told from a unit by its ports, because synthesis names
+# the current design by a handle and not by its module name.
+set whole_block [expr {[llength [get_ports -quiet apb_paddr_i*]] > 0 &&
+                       [llength [get_ports -quiet host_pool_req_valid_i*]] > 0}]
+
 # port budgets
-if {[current_design] eq "edg_top"} {
+if {$whole_block} {
   # Every port faces a block of the same clock that launches from and captures
   # into its own flops (host link, memory controller, APB bridge). Its flop and
   # wiring take at most 30% of the period, which leaves 70% to the logic here,
@@ -36,7 +41,7 @@ set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
 # reset
-if {[current_design] eq "edg_top"} {
+if {$whole_block} {
   # rst_n drives only the clear pins of the two-flop reset synchronizer. Its
   # assertion is asynchronous by design and its release is retimed to clk by
   # the synchronizer, so no path from the port has a cycle to meet. The
