@@ -193,3 +193,4 @@ The architecture plan was checked against concrete failing cases before design w
      - When a refusal and the running command's end fall in one cycle, EXT_STATUS shows busy clear, done set and NOT_READY, and one EXTENT_DONE is raised. The running command's map change still takes effect. A command cannot be accepted in another command's last cycle, because acceptance needs the idle state.
      - * dv/unit/control extent table testbench, case refusal_at_end for an add's map write and a release's drain end, and the model's rule under random commands
        * assertion a_refusal_shown of the extent table checker
+       * extent_refusal_at_end, the same at the top level through APB on both builds

@@ -54,6 +54,10 @@ Top-level tests
      - both
      - 19
      - requests sent at every offset from 8 cycles before to 8 after a release command, the extent then granted to another host (DR11)
+   * - extent_refusal_at_end
+     - both
+     - 87
+     - a second extent command written at each cycle from before to after the end of a running add and of a release held by a read, with EXT_STATUS, IRQ EXTENT_DONE and both commands' map changes checked against the model, and at least one refusal in the cycle the running command ends (DR26)
    * - reset_clear_random_ram
      - both
      - 6

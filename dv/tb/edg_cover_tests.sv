@@ -13,7 +13,31 @@ package edg_cover_tests_pkg;
   localparam int WAITING_LINE = 4096;
   localparam int WAIT_HELD = 2000;
 
+  localparam int ENDING_HOST = 1;
+  localparam int ENDING_INDEX = 40;
+  localparam int ENDING_POOL = 170;
+  localparam int TAKEOVER_POOL = 171;
+  localparam int DRAIN_LEAD = 4;
+  localparam int SWEEP_HALF = 6;
+
+  typedef struct {
+    int gap;
+    int expected_first;
+    int expected_second;
+    int status_after;
+    int status_settled;
+    int status_later;
+    bit accepted;
+    bit irq_after;
+    bit irq_later;
+    bit busy_after_clear;
+    longint last_busy;
+    longint first_access;
+  } ending_position_t;
+
   class edg_cover_tests extends edg_capture_rule_tests;
+
+    int ending_offset;
 
     function new(edg_env env);
       super.new(env);
@@ -25,6 +49,7 @@ package edg_cover_tests_pkg;
         "replay_stop_before_marked": stop_before_marked();
         "trace_damage_lowered":      damage_lowered();
         "trace_spill_write_waits":   spill_write_waits();
+        "extent_refusal_at_end":     refusal_at_end();
         default:                     super.run(name);
       endcase
     endtask
@@ -456,6 +481,266 @@ package edg_cover_tests_pkg;
       if (status_bit(last_status, "LOST") || status_bit(last_status, "DAMAGED"))
         tb_error($sformatf("%s: TRACE_STATUS 0x%03x after a lossless capture", what, last_status));
       env.finish("trace_spill_write_waits");
+    endtask
+
+    function bit status_is(int value, int busy, int done, int code = -1);
+      return env.field(value, "EDG_EXT_STATUS_BUSY") == busy &&
+          env.field(value, "EDG_EXT_STATUS_DONE") == done &&
+          (code < 0 || env.field(value, "EDG_EXT_STATUS_CODE") == code);
+    endfunction
+
+    function void apb_setup(int address, int wdata);
+      env.apb.vif.psel    = 1'b1;
+      env.apb.vif.penable = 1'b0;
+      env.apb.vif.pwrite  = 1'b1;
+      env.apb.vif.paddr   = 16'(address);
+      env.apb.vif.pwdata  = wdata;
+      env.apb.vif.pstrb   = 4'hF;
+      env.apb.vif.pprot   = 3'b000;
+    endfunction
+
+    task apb_access(output longint access);
+      env.apb.vif.penable = 1'b1;
+      access = cycle_now;
+      @(posedge env.ctrl.clk);
+      if (env.apb.vif.pready !== 1'b1 || env.apb.vif.pslverr !== 1'b0)
+        tb_error($sformatf("EXT_CMD write in cycle %0d: PREADY %b, PSLVERR %b", access,
+                           env.apb.vif.pready, env.apb.vif.pslverr));
+      @(negedge env.ctrl.clk);
+    endtask
+
+    // The driver leaves an idle cycle after every transfer, so the two EXT_CMD writes are driven
+    // here to allow a gap of two cycles, back to back. A gap of 0 writes the first command only.
+    task command_pair(int first, int second, longint first_at, int gap, output longint first_access,
+                      output longint second_access);
+      @(negedge env.ctrl.clk);
+      while (cycle_now < first_at - 1) @(negedge env.ctrl.clk);
+      if (cycle_now != first_at - 1)
+        tb_error($sformatf("EXT_CMD write planned for cycle %0d, setup phase in %0d", first_at,
+                           cycle_now));
+      apb_setup(hdr("EDG_REG_EXT_CMD"), first);
+      @(negedge env.ctrl.clk);
+      apb_access(first_access);
+      second_access = -1;
+      if (gap != 0) begin
+        if (gap > 2) begin
+          env.apb.idle();
+          repeat (gap - 2) @(negedge env.ctrl.clk);
+        end
+        apb_setup(hdr("EDG_REG_EXT_CMD"), second);
+        @(negedge env.ctrl.clk);
+        apb_access(second_access);
+      end
+      env.apb.idle();
+    endtask
+
+    // One command A on the ending extent and, gap cycles after its EXT_CMD write, command B on the
+    // same owners and entry registers. A release is held open by a read of the owner in flight.
+    task ending_round(bit release_first, int gap, output ending_position_t position);
+      string      what;
+      int         owners;
+      int         pool;
+      int         first;
+      int         second;
+      int         value;
+      int         errors_before;
+      int         late_before;
+      bit         mapped;
+      longint     line;
+      longint     first_at;
+      longint     second_access;
+      longint     start;
+      bit [511:0] data;
+      owners   = 1 << ENDING_HOST;
+      pool     = release_first ? TAKEOVER_POOL : ENDING_POOL;
+      first    = release_first ? hdr("EDG_EXT_CMD_RELEASE") : hdr("EDG_EXT_CMD_ADD");
+      second   = release_first ? hdr("EDG_EXT_CMD_ADD") : hdr("EDG_EXT_CMD_RELEASE");
+      line     = (longint'(ENDING_INDEX) << 24) | (ending_offset & 'hFFFFFF);
+      what     = $sformatf("extent_refusal_at_end, %s, gap %0d", release_first ? "release" : "add",
+                           gap);
+      position = '{default: 0};
+      position.gap = gap;
+      position.expected_second = -1;
+
+      // the first pool extent marked, so a read through the wrong extent cannot match the model
+      if (release_first) begin
+        env.add_extent(owners, ENDING_INDEX, ENDING_POOL, 1'b1, 1'b1, 1'b0);
+        data = env.agent[ENDING_HOST].new_data();
+        env.agent[ENDING_HOST].push_data(OP_WR, line, data);
+        env.wait_idle(ENDING_HOST);
+      end
+
+      // A, with B on the same registers
+      env.extent_setup(first, owners, ENDING_INDEX, pool, 1'b1, 1'b1, position.expected_first);
+      first_at = cycle_now + 8;
+      late_before = env.agent[ENDING_HOST].late_sends;
+      if (release_first) env.agent[ENDING_HOST].push(OP_RD, line, '1, 1'b0, first_at - DRAIN_LEAD);
+      command_pair(first, second, first_at, gap, position.first_access, second_access);
+      edg_model_ext_armed(position.first_access);
+
+      if (gap != 0) begin
+        env.read(hdr("EDG_REG_EXT_STATUS"), position.status_after);
+        env.read(hdr("EDG_REG_IRQ_STATUS"), value);
+        position.irq_after = (value & hdr("EDG_IRQ_EXTENT_DONE")) != 0;
+        env.write(hdr("EDG_REG_IRQ_STATUS"), hdr("EDG_IRQ_EXTENT_DONE"));
+      end
+
+      // settle, then hold still
+      position.last_busy = -1;
+      start = cycle_now;
+      forever begin
+        env.read(hdr("EDG_REG_EXT_STATUS"), value);
+        if (status_is(value, 0, 1)) break;
+        position.busy_after_clear = 1'b1;
+        position.last_busy = env.apb.access_cycle;
+        if (cycle_now - start > 4000) begin
+          tb_error($sformatf("%s: EXT_STATUS 0x%08x, no command ended", what, value));
+          break;
+        end
+      end
+      position.status_settled = value;
+      env.cycles(40);
+      env.read(hdr("EDG_REG_EXT_STATUS"), position.status_later);
+      env.read(hdr("EDG_REG_IRQ_STATUS"), value);
+      position.irq_later = (value & hdr("EDG_IRQ_EXTENT_DONE")) != 0;
+      env.write(hdr("EDG_REG_IRQ_STATUS"), hdr("EDG_IRQ_EXTENT_DONE"));
+      env.wait_idle(ENDING_HOST);
+      if (env.agent[ENDING_HOST].late_sends != late_before)
+        tb_error($sformatf("%s: the read holding the drain was not sent in cycle %0d", what,
+                           first_at - DRAIN_LEAD));
+
+      // A applies in every case, B only when it was not refused
+      position.accepted = gap != 0 && !(status_is(position.status_after, 0, 1,
+          hdr("EDG_EXT_STATUS_NOT_READY")) || status_is(position.status_after, 1, 1,
+          hdr("EDG_EXT_STATUS_NOT_READY")));
+      edg_model_ext_settled(env.apb.access_cycle);
+      edg_model_ext_end(position.first_access + 5);
+      if (position.accepted) begin
+        position.expected_second = edg_model_ext_begin(second, owners, ENDING_INDEX, pool, 1, 1,
+                                                       env.init_done, cycle_now);
+        edg_model_ext_armed(second_access);
+        if (env.field(position.status_settled, "EDG_EXT_STATUS_CODE") != position.expected_second)
+          tb_error($sformatf("%s: B was taken and ended with EXT_STATUS 0x%08x, the model expects code %0d",
+                             what, position.status_settled, position.expected_second));
+        edg_model_ext_settled(env.apb.access_cycle);
+        edg_model_ext_end(second_access + 5);
+      end
+
+      // the map as the model has it, seen by the owner
+      mapped = edg_model_pool_line(ENDING_HOST, line) >= 0;
+      env.extent_pool[ENDING_HOST][ENDING_INDEX] = mapped ?
+          int'(edg_model_pool_line(ENDING_HOST, line) >> 24) : -1;
+      errors_before = env.agent[ENDING_HOST].errors_seen;
+      env.agent[ENDING_HOST].push(OP_RD, line);
+      env.wait_idle(ENDING_HOST);
+      if ((env.agent[ENDING_HOST].errors_seen != errors_before) == mapped)
+        tb_error($sformatf("%s: a read of index %0d answered %s, the model has the entry %s", what,
+                           ENDING_INDEX, mapped ? "ERR" : "DATA", mapped ? "mapped" : "clear"));
+      if (mapped) env.release_extent(owners, ENDING_INDEX);
+
+      $display("%s: B %s, EXT_STATUS 0x%02x after B, 0x%02x settled, extent_done %0d then %0d, busy seen until %0d",
+               what, gap == 0 ? "not written" : position.accepted ? "taken" : "refused",
+               position.status_after, position.status_settled, position.irq_after,
+               position.irq_later, position.last_busy);
+    endtask
+
+    // each position against the class it falls in, the class set by where B was first taken
+    task judge_sweep(string what, ending_position_t positions[$]);
+      int first_taken;
+      int landed;
+      int not_ready;
+      not_ready   = hdr("EDG_EXT_STATUS_NOT_READY");
+      first_taken = -1;
+      landed      = 0;
+      foreach (positions[i]) if (positions[i].accepted && first_taken < 0) first_taken = i;
+      if (first_taken < 1) begin
+        tb_error($sformatf("%s: the sweep from gap %0d to %0d does not hold a refused position followed by a taken one",
+                           what, positions[0].gap, positions[$].gap));
+        return;
+      end
+      foreach (positions[i]) begin
+        ending_position_t position;
+        string            where;
+        position = positions[i];
+        where = $sformatf("%s, gap %0d", what, position.gap);
+        if (!position.irq_after)
+          tb_error($sformatf("%s: IRQ_STATUS.extent_done clear after B", where));
+        if (position.status_later != position.status_settled)
+          tb_error($sformatf("%s: EXT_STATUS 0x%08x once settled, 0x%08x 40 cycles later", where,
+                             position.status_settled, position.status_later));
+        if (position.busy_after_clear && !position.irq_later)
+          tb_error($sformatf("%s: a command ended after extent_done was cleared and did not set it",
+                             where));
+        if (!position.accepted && status_is(position.status_after, 0, 1, not_ready)) landed++;
+
+        if (i >= first_taken) begin
+          if (!position.accepted)
+            tb_error($sformatf("%s: B refused with EXT_STATUS 0x%08x after B was taken at gap %0d",
+                               where, position.status_after, positions[first_taken].gap));
+          else if (!status_is(position.status_after, 1, 0) &&
+                   !status_is(position.status_after, 0, 1, position.expected_second))
+            tb_error($sformatf("%s: EXT_STATUS 0x%08x after B was taken, not busy or B's outcome %0d",
+                               where, position.status_after, position.expected_second));
+        end else if (i == first_taken - 1) begin
+          if (!status_is(position.status_after, 0, 1, not_ready))
+            tb_error($sformatf("%s: B refused as A ended, EXT_STATUS 0x%08x, expected busy clear, done set and NOT_READY",
+                               where, position.status_after));
+          if (position.status_settled != position.status_after)
+            tb_error($sformatf("%s: EXT_STATUS 0x%08x after B and 0x%08x later, A's outcome shown",
+                               where, position.status_after, position.status_settled));
+          if (position.irq_later)
+            tb_error($sformatf("%s: extent_done raised again after B's refusal", where));
+        end else begin
+          if (!status_is(position.status_after, 1, 1, not_ready))
+            tb_error($sformatf("%s: B refused while A ran, EXT_STATUS 0x%08x, expected busy and done set with NOT_READY",
+                               where, position.status_after));
+          if (!status_is(position.status_settled, 0, 1, position.expected_first))
+            tb_error($sformatf("%s: A ended with EXT_STATUS 0x%08x, expected its own outcome %0d",
+                               where, position.status_settled, position.expected_first));
+        end
+      end
+      $display("%s: B refused from gap %0d to %0d, taken from gap %0d, %0d position(s) in the meeting cycle",
+               what, positions[0].gap, positions[first_taken-1].gap, positions[first_taken].gap,
+               landed);
+      if (landed == 0) tb_error($sformatf("%s: no position landed in the cycle A ended", what));
+    endtask
+
+    // B's EXT_CMD write swept around the end of A, first an add, then a release held by a read
+    task refusal_at_end();
+      ending_position_t calibration;
+      ending_position_t positions   [$];
+      int               gaps        [$];
+      int               centre;
+      env.quiet_settings();
+      env.bring_up();
+      ending_offset = env.random_offset();
+      for (int kind = 0; kind < 2; kind++) begin
+        string what;
+        what = kind == 0 ? "extent_refusal_at_end, add" : "extent_refusal_at_end, release";
+        ending_round(kind == 1, 0, calibration);
+        if (calibration.last_busy < 0) begin
+          tb_error($sformatf("%s: A alone was never seen busy", what));
+          continue;
+        end
+        centre = int'(calibration.last_busy - calibration.first_access);
+
+        // two early positions let extent_done be cleared before A ends, so A's own end must set it
+        gaps.delete();
+        gaps.push_back(centre - 24);
+        gaps.push_back(centre - 16);
+        for (int gap = centre - SWEEP_HALF; gap <= centre + SWEEP_HALF; gap++) gaps.push_back(gap);
+        positions.delete();
+        foreach (gaps[i]) begin
+          ending_position_t position;
+          if (gaps[i] < 2) continue;
+          ending_round(kind == 1, gaps[i], position);
+          positions.push_back(position);
+        end
+        judge_sweep(what, positions);
+      end
+      for (int h = 0; h < env.hosts; h++) env.random_traffic(h, 1'b1, 300);
+      env.cycles(1000);
+      env.finish("extent_refusal_at_end");
     endtask
   endclass
 
