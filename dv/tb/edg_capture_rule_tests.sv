@@ -460,6 +460,26 @@ package edg_capture_rule_tests_pkg;
       env.finish("capture_rule_start_drain");
     endtask
 
+    // The gate opens 16 cycles after X's R or B, then every host drains and the stopped log is
+    // checked against the AXI sequence.
+    task open_after_answer(longint x, longint start, string what, output longint opened);
+      rule_command_t first;
+      longint        deadline;
+      deadline = start + UNLOADED + MEMORY_LATENCY + 400;
+      while (!command_at(x, start, first) || first.done < 0) begin
+        if (cycle_now > deadline) break;
+        env.cycles(1);
+      end
+      env.cycles(16);
+      opened = cycle_now;
+      edg_mem_address_gate(channel, -1);
+      wait_hosts(what);
+
+      trace_wait_stopped(20000, what);
+      quiesce();
+      trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), what);
+    endtask
+
     // X and Y committed under the rule, a second X after it and woken while Y waits at the gate
     task strict_issue();
       rule_bring_up();
@@ -468,7 +488,6 @@ package edg_capture_rule_tests_pkg;
         longint        x;
         longint        y;
         longint        start;
-        longint        deadline;
         longint        opened;
         rule_command_t first;
         rule_command_t strict;
@@ -498,19 +517,7 @@ package edg_capture_rule_tests_pkg;
         trace_stop();
 
         // gate opened after the second X is woken
-        deadline = start + UNLOADED + MEMORY_LATENCY + 400;
-        while (!command_at(x, start, first) || first.done < 0) begin
-          if (cycle_now > deadline) break;
-          env.cycles(1);
-        end
-        env.cycles(16);
-        opened = cycle_now;
-        edg_mem_address_gate(channel, -1);
-        wait_hosts(what);
-
-        trace_wait_stopped(20000, what);
-        quiesce();
-        trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), what);
+        open_after_answer(x, start, what, opened);
         if (edg_trace_result(channel, RESULT_COMMITS) != sent_under_rule)
           tb_error($sformatf(
                    "%s: %0d commits logged on channel %0d, X and Y are meant to commit under the rule and the second X after it",

@@ -79,7 +79,6 @@ package edg_cover_tests_pkg;
         longint        y        [$];
         longint        taken    [$];
         longint        start;
-        longint        deadline;
         longint        opened;
         rule_command_t first;
         rule_command_t second;
@@ -111,19 +110,7 @@ package edg_cover_tests_pkg;
         wait_until(start + UNLOADED + 2 * STRICT_READS + 4);
         trace_stop();
 
-        deadline = start + UNLOADED + MEMORY_LATENCY + 400;
-        while (!command_at(x, start, first) || first.done < 0) begin
-          if (cycle_now > deadline) break;
-          env.cycles(1);
-        end
-        env.cycles(16);
-        opened = cycle_now;
-        edg_mem_address_gate(channel, -1);
-        wait_hosts(what);
-
-        trace_wait_stopped(20000, what);
-        quiesce();
-        trace_verify(1'b1, hdr("EDG_STOP_COMMAND"), what);
+        open_after_answer(x, start, what, opened);
         if (edg_trace_result(channel, RESULT_COMMITS) != sent_under_rule)
           tb_error($sformatf(
                    "%s: %0d commits logged on channel %0d, X and the %0d reads of Y are meant to commit under the rule",
