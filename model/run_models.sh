@@ -126,41 +126,16 @@ run_model() {
   printf '%s' "$summary"
 }
 
-# name; deadlock detection; pass or expected error; constants
-hazard_cases="
-hazard_live_4x2;stuttering;pass;
-hazard_strict_4x2;stuttering;pass;STRICT_ORDER=1
-hazard_live_6x3;stuttering;pass;ENTRIES=6 LINES=3
-hazard_strict_6x3;stuttering;pass;ENTRIES=6 LINES=3 STRICT_ORDER=1
-hazard_no_h1_mask;stuttering;pass;H1_MASK_COMPLETING=0
-hazard_no_h2_priority;stuttering;entry linked twice;H2_PRIORITY=0
-hazard_no_requalify;stuttering;waiting entry has exactly one predecessor;H2_REQUALIFY=0
-hazard_no_dr2_fix;stuttering;waiting entry has exactly one predecessor;H1_MASK_COMPLETING=0 H2_REQUALIFY=0
-hazard_no_dr2_fix_h1_cycle;stuttering;waiting entry has exactly one predecessor;H1_MASK_COMPLETING=0 H2_REQUALIFY=0 H2_CYCLE_COMPLETION=0
-hazard_mask_only_h1_cycle;stuttering;pass;H2_REQUALIFY=0 H2_CYCLE_COMPLETION=0
-capture_rule;stuttering;pass;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3
-capture_switch;stuttering;pass;HOST_QUEUES=1 CAPTURE=1 LINES=2 ENTRIES=3
-capture_switch_3_lines;stuttering;pass;HOST_QUEUES=1 CAPTURE=1 LINES=3 ENTRIES=3 QUEUE_DEPTH=1
-capture_no_pick_compare;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 PICK_COMPARE=0
-capture_no_commit_compare;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 COMMIT_COMPARE=0
-capture_no_filter;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 FILTER_LOOKUP=0
-capture_back_to_back;stuttering;head granted with its line in flight;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 NO_BACK_TO_BACK=0
-capture_drop_at_issue;stuttering;filter never under-counts;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 DROP_AT_COMPLETION=0
-capture_one_drop;stuttering;deadlock;HOST_QUEUES=1 STRICT_ORDER=1 LINES=3 ENTRIES=3 TWO_DROPS=0
-capture_no_drain;stuttering;head granted with its line in flight;HOST_QUEUES=1 CAPTURE=1 LINES=2 ENTRIES=3 START_DRAIN=0
-capture_strict_by_mode;stuttering;issue order differs from commit order under the rule;HOST_QUEUES=1 STRICT_ORDER=1 CAPTURE=2 LINES=2 ENTRIES=3 STRICT_PER_ENTRY=0
-"
-
-messages_cases="
-messages_replay;stuck;pass;
-messages_replay_3_lines;stuck;pass;LINES=3
-messages_replay_shared_entry;stuck;pass;TRACKERS=3
-messages_release;stuck;pass;EXTENT_RELEASE=1
-messages_shared_slots;stuck;deadlock;SPLIT_SHARES=0
-messages_ingress_uncounted;stuck;(read share|write data slots|header queue) overflow;COUNT_INGRESS=0
-messages_epoch_at_check;stuck;access under a released extent;EXTENT_RELEASE=1 EPOCH_AT_LOOKUP=0
-"
-
-run_model edg_hazard.m "$hazard_cases"
-run_model edg_messages.m "$messages_cases"
+# every model runs the cases of the file beside it with the same name and
+# the suffix .cases; a model without that file fails
+for model_file in "$here"/*.m; do
+  model=$(basename "$model_file")
+  cases_file=$here/${model%.m}.cases
+  if [ ! -f "$cases_file" ]; then
+    echo "$model: FAIL, no case file ${model%.m}.cases"
+    failed=1
+    continue
+  fi
+  run_model "$model" "$(grep -v '^#' "$cases_file")"
+done
 exit "$failed"
