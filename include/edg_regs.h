@@ -75,12 +75,13 @@
 #define EDG_EXT_CMD_ADD        1u
 #define EDG_EXT_CMD_RELEASE    2u
 
-#define EDG_EXT_STATUS_OK         0u
-#define EDG_EXT_STATUS_BUSY_MAP   1u
-#define EDG_EXT_STATUS_TRACE      2u
-#define EDG_EXT_STATUS_NOT_VALID  3u
-#define EDG_EXT_STATUS_NO_OWNER   4u
-#define EDG_EXT_STATUS_NOT_READY  5u
+#define EDG_EXT_STATUS_OK             0u
+#define EDG_EXT_STATUS_BUSY_MAP       1u
+#define EDG_EXT_STATUS_TRACE          2u
+#define EDG_EXT_STATUS_NOT_VALID      3u
+#define EDG_EXT_STATUS_NO_OWNER       4u
+#define EDG_EXT_STATUS_NOT_READY      5u
+#define EDG_EXT_STATUS_COHERENT_BUSY  6u
 
 /* address decode */
 #define EDG_HOST_LINE_BITS      36u
@@ -281,6 +282,8 @@
 #define EDG_EXT_ENTRY_READ_MASK          0x10000000u
 #define EDG_EXT_ENTRY_WRITE_SHIFT        29u
 #define EDG_EXT_ENTRY_WRITE_MASK         0x20000000u
+#define EDG_EXT_ENTRY_COHERENT_SHIFT     30u
+#define EDG_EXT_ENTRY_COHERENT_MASK      0x40000000u
 #define EDG_EXT_ENTRY_RESET              0x00000000u
 
 /* EXT_CMD, write-only pulse, 0 and 3 do nothing */

@@ -10,6 +10,7 @@ rtl/edg_regs_host.sv
 rtl/edg_regs_channel.sv
 rtl/edg_regs_trace.sv
 rtl/edg_regs.sv
+rtl/edg_extent_reverse.sv
 rtl/edg_extent_table.sv
 rtl/edg_ingress_bank.sv
 rtl/edg_ingress_queue.sv

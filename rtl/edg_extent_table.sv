@@ -1,8 +1,9 @@
 module edg_extent_table
   import edg_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS = 8,
-    parameter int unsigned NUM_CHANNELS = 4
+    parameter int unsigned NUM_HOSTS    = 8,
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter bit          COHERENT     = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,10 @@ module edg_extent_table
 
     // completions at memory, read and write side of every channel
     input epoch_done_t [NUM_CHANNELS-1:0][1:0] tracker_extent_done_i,
+
+    // filter walk of a coherent release
+    output extent_walk_t extent_filter_walk_o,
+    input  logic         filter_extent_walk_done_i,
 
     // commands
     input  logic                                regs_extent_command_valid_i,
@@ -35,14 +40,17 @@ module edg_extent_table
   localparam int unsigned DELTA_W = DONE_COUNT_W + 2;
   localparam int unsigned COUNT_SUM_W = EPOCH_COUNT_W + 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CMD_IDLE,
     CMD_READ,
     CMD_CAPTURE,
     CMD_CHECK,
     CMD_WRITE,
     CMD_SETTLE,
-    CMD_DRAIN
+    CMD_DRAIN,
+    CMD_WALK,
+    CMD_REVERSE,
+    CMD_VERIFY
   } command_state_e;
 
   typedef logic [NUM_HOSTS-1:0] host_mask_t;
@@ -96,6 +104,7 @@ module edg_extent_table
       command_entry.valid       = 1'b1;
       command_entry.read        = regs_extent_command_i.read;
       command_entry.write       = regs_extent_command_i.write;
+      command_entry.coherent    = regs_extent_command_i.coherent;
       command_entry.pool_extent = regs_extent_command_i.pool_extent;
     end
   end
@@ -149,8 +158,8 @@ module edg_extent_table
   assign map_write = port_taken && (state_q == CMD_WRITE);
 
   assign extent_ingress_write_pending_o = owners_q & {NUM_HOSTS{
-      (state_q == CMD_READ) || (state_q == CMD_CAPTURE)
-      || (state_q == CMD_CHECK) || (state_q == CMD_WRITE)}};
+      (state_q == CMD_READ) || (state_q == CMD_CAPTURE) || (state_q == CMD_CHECK)
+      || (state_q == CMD_REVERSE) || (state_q == CMD_VERIFY) || (state_q == CMD_WRITE)}};
 
   // the clear holds every port, a command only its owners'
   assign extent_ingress_stall_o = init_done_q ? (owners_q & {NUM_HOSTS{port_taken}}) : '1;
@@ -158,7 +167,9 @@ module edg_extent_table
   // owners' words between read and write
   logic          [NUM_HOSTS-1:0][MAP_WORD_W-1:0] map_read_data;
   extent_entry_t [NUM_HOSTS-1:0]                 other_entry_q;
-  host_mask_t                                    target_valid_q;
+  extent_entry_t [NUM_HOSTS-1:0]                 target_entry_q;
+  host_mask_t                                    target_valid;
+  host_mask_t                                    target_coherent;
   host_mask_t                                    conflict_hosts;
   logic                                          conflict;
 
@@ -166,22 +177,111 @@ module edg_extent_table
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         other_entry_q[h]  <= '0;
-        target_valid_q[h] <= 1'b0;
+        target_entry_q[h] <= '0;
       end else if ((state_q == CMD_CAPTURE) && owners_q[h]) begin
         if (index_q[0]) begin
           other_entry_q[h]  <= map_read_data[h][ENTRY_W-1:0];
-          target_valid_q[h] <= map_read_data[h][HALF_W+ENTRY_W-1];
+          target_entry_q[h] <= map_read_data[h][HALF_W+ENTRY_W-1:HALF_W];
         end else begin
           other_entry_q[h]  <= map_read_data[h][HALF_W+ENTRY_W-1:HALF_W];
-          target_valid_q[h] <= map_read_data[h][ENTRY_W-1];
+          target_entry_q[h] <= map_read_data[h][ENTRY_W-1:0];
         end
       end
     end
+
+    assign target_valid[h]    = target_entry_q[h].valid;
+    assign target_coherent[h] = target_entry_q[h].coherent;
   end
 
-  assign conflict_hosts = (cmd_q == EXT_CMD_ADD) ? (owners_q & target_valid_q)
-                                                 : (owners_q & ~target_valid_q);
+  assign conflict_hosts = (cmd_q == EXT_CMD_ADD) ? (owners_q & target_valid)
+                                                 : (owners_q & ~target_valid);
   assign conflict = |conflict_hosts;
+
+  // A release is coherent when every owner's entry is coherent with one pool extent. Any other
+  // mix is refused, so the first owner's entry names the pool extent.
+  host_mask_t                     owner_first;
+  host_mask_t                     coherent_hosts;
+  host_mask_t                     pool_mismatch;
+  logic       [POOL_EXTENT_W-1:0] release_pool_extent;
+  logic                           release_mixed;
+  logic                           release_coherent;
+  logic                           release_clear_q;
+  logic                           releasing_write;
+
+  assign owner_first    = owners_q & (~owners_q + 1'b1);
+  assign coherent_hosts = COHERENT ? (owners_q & target_coherent) : '0;
+
+  always_comb begin
+    release_pool_extent = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (owner_first[h]) release_pool_extent = target_entry_q[h].pool_extent;
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_pool_match
+    assign pool_mismatch[h] = owners_q[h] && (target_entry_q[h].pool_extent != release_pool_extent);
+  end
+
+  assign release_mixed = (cmd_q == EXT_CMD_RELEASE) && (coherent_hosts != '0)
+                      && ((coherent_hosts != owners_q) || (pool_mismatch != '0));
+  assign release_coherent = (cmd_q == EXT_CMD_RELEASE) && (coherent_hosts != '0) && !release_mixed;
+
+  // the first map write of a coherent release leaves the entries releasing, the second clears them
+  assign releasing_write = release_coherent && !release_clear_q;
+
+  // reverse map
+  reverse_entry_t                     reverse_entry;
+  host_mask_t                         reverse_owners;
+  reverse_entry_t                     reverse_write_entry;
+  host_mask_t                         reverse_write_owners;
+  logic                               reverse_read;
+  logic                               reverse_write;
+  logic                               reverse_refused;
+  logic                               release_shared;
+  logic           [POOL_EXTENT_W-1:0] reverse_pool_extent;
+  logic                               release_unmap;
+
+  assign reverse_pool_extent = (cmd_q == EXT_CMD_ADD) ? new_entry_q.pool_extent
+                                                      : release_pool_extent;
+  assign reverse_read = (map_read && (cmd_q == EXT_CMD_ADD))
+                     || ((state_q == CMD_CHECK) && release_coherent);
+  assign reverse_write = (map_write && (cmd_q == EXT_CMD_ADD) && new_entry_q.coherent)
+                      || release_unmap;
+  assign reverse_write_entry = (cmd_q == EXT_CMD_ADD) ? '{present: 1'b1, index: index_q} : '0;
+  assign reverse_write_owners = (cmd_q == EXT_CMD_ADD) ? owners_q : '0;
+
+  if (COHERENT) begin : g_reverse
+    edg_extent_reverse #(
+        .NUM_HOSTS(NUM_HOSTS)
+    ) u_reverse (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .clear_i        (!init_done_q),
+        .clear_address_i(clear_index_q),
+        .read_i         (reverse_read),
+        .write_i        (reverse_write),
+        .pool_extent_i  (reverse_pool_extent),
+        .write_entry_i  (reverse_write_entry),
+        .write_owners_i (reverse_write_owners),
+        .entry_o        (reverse_entry),
+        .owners_o       (reverse_owners)
+    );
+  end else begin : g_no_reverse
+    logic unused_reverse_port;
+
+    assign unused_reverse_port = ^{reverse_read, reverse_write, reverse_write_entry,
+                                   reverse_write_owners, reverse_pool_extent};
+    assign reverse_entry = '0;
+    assign reverse_owners = '0;
+  end
+
+  // any add of a pool extent held coherent is refused, as is every coherent add without the filter
+  assign reverse_refused = (cmd_q == EXT_CMD_ADD)
+                        && (reverse_entry.present || (new_entry_q.coherent && !COHERENT));
+
+  // a coherent release must name every owner of the add
+  assign release_shared = reverse_entry.present && (reverse_entry.index == index_q)
+                       && ((reverse_owners & ~owners_q) != '0);
 
   // epochs
   host_mask_t epoch_q;
@@ -199,22 +299,31 @@ module edg_extent_table
   extent_result_t [NUM_HOSTS-1:0] result_q2;
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_map
-    logic                  ram_enable;
-    logic                  ram_write;
-    logic [MAP_ADDR_W-1:0] ram_address;
-    logic [MAP_WORD_W-1:0] ram_write_data;
-    logic [MAP_WORD_W-1:0] command_word;
+    logic                           ram_enable;
+    logic                           ram_write;
+    logic          [MAP_ADDR_W-1:0] ram_address;
+    logic          [MAP_WORD_W-1:0] ram_write_data;
+    logic          [MAP_WORD_W-1:0] command_word;
+    extent_entry_t                  write_entry;
 
     assign lookup_served[h] = ingress_extent_lookup_i[h].valid && init_done_q
                            && !extent_ingress_stall_o[h];
 
     always_comb begin
+      write_entry = new_entry_q;
+      if (releasing_write) begin
+        write_entry       = target_entry_q[h];
+        write_entry.valid = 1'b0;
+      end
+    end
+
+    always_comb begin
       command_word = '0;
       if (index_q[0]) begin
         command_word[ENTRY_W-1:0]             = other_entry_q[h];
-        command_word[HALF_W+ENTRY_W-1:HALF_W] = new_entry_q;
+        command_word[HALF_W+ENTRY_W-1:HALF_W] = write_entry;
       end else begin
-        command_word[ENTRY_W-1:0]             = new_entry_q;
+        command_word[ENTRY_W-1:0]             = write_entry;
         command_word[HALF_W+ENTRY_W-1:HALF_W] = other_entry_q[h];
       end
     end
@@ -345,10 +454,26 @@ module edg_extent_table
           state_next    = CMD_IDLE;
           finish        = 1'b1;
           finish_status = (cmd_q == EXT_CMD_ADD) ? EXT_STATUS_BUSY_MAP : EXT_STATUS_NOT_VALID;
+        end else if (reverse_refused || release_mixed) begin
+          state_next    = CMD_IDLE;
+          finish        = 1'b1;
+          finish_status = EXT_STATUS_COHERENT_BUSY;
         end else if (trace_q) begin
           state_next    = CMD_IDLE;
           finish        = 1'b1;
           finish_status = EXT_STATUS_TRACE;
+        end else if (release_coherent) begin
+          state_next = CMD_REVERSE;
+        end else begin
+          state_next = CMD_WRITE;
+        end
+      end
+      CMD_REVERSE: state_next = CMD_VERIFY;
+      CMD_VERIFY: begin
+        if (release_shared) begin
+          state_next    = CMD_IDLE;
+          finish        = 1'b1;
+          finish_status = EXT_STATUS_COHERENT_BUSY;
         end else begin
           state_next = CMD_WRITE;
         end
@@ -365,11 +490,14 @@ module edg_extent_table
       end
       CMD_SETTLE:  state_next = CMD_DRAIN;
       CMD_DRAIN: begin
-        if (drain_zero_q) begin
+        if (drain_zero_q && releasing_write) begin
+          state_next = CMD_WALK;
+        end else if (drain_zero_q) begin
           state_next = CMD_IDLE;
           finish     = 1'b1;
         end
       end
+      CMD_WALK:    if (filter_extent_walk_done_i) state_next = CMD_WRITE;
       default:     state_next = CMD_IDLE;
     endcase
   end
@@ -377,6 +505,33 @@ module edg_extent_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_q <= CMD_IDLE;
     else if (state_next != state_q) state_q <= state_next;
+  end
+
+  // walk request and the second pass of a coherent release
+  logic         walk_start;
+  logic         walk_done;
+  extent_walk_t walk_q;
+
+  assign walk_start = (state_q == CMD_DRAIN) && (state_next == CMD_WALK);
+  assign walk_done = (state_q == CMD_WALK) && filter_extent_walk_done_i;
+  assign release_unmap = (state_q == CMD_DRAIN) && finish && release_coherent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_q.valid <= 1'b0;
+    else walk_q.valid <= walk_start;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_q.pool_extent <= '0;
+    else if (walk_start) walk_q.pool_extent <= release_pool_extent;
+  end
+
+  assign extent_filter_walk_o = walk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_clear_q <= 1'b0;
+    else if (command_accept) release_clear_q <= 1'b0;
+    else if (walk_done) release_clear_q <= 1'b1;
   end
 
   // status and done pulse

@@ -52,6 +52,7 @@ package edg_pkg;
   localparam int unsigned EPOCH_COUNT_W = 9;
   localparam int unsigned MAP_WORDS = EXTENTS / 2;
   localparam int unsigned MAP_WORD_W = 32;
+  localparam int unsigned REVERSE_WORDS = EXTENTS / 2;
 
   // qos, rates in lines per cycle as unsigned 4.16 fixed point
   localparam int unsigned RATE_FRAC_W = 16;
@@ -112,12 +113,13 @@ package edg_pkg;
   } extent_cmd_e;
 
   typedef enum logic [2:0] {
-    EXT_STATUS_OK        = 3'd0,
-    EXT_STATUS_BUSY_MAP  = 3'd1,
-    EXT_STATUS_TRACE     = 3'd2,
-    EXT_STATUS_NOT_VALID = 3'd3,
-    EXT_STATUS_NO_OWNER  = 3'd4,
-    EXT_STATUS_NOT_READY = 3'd5
+    EXT_STATUS_OK            = 3'd0,
+    EXT_STATUS_BUSY_MAP      = 3'd1,
+    EXT_STATUS_TRACE         = 3'd2,
+    EXT_STATUS_NOT_VALID     = 3'd3,
+    EXT_STATUS_NO_OWNER      = 3'd4,
+    EXT_STATUS_NOT_READY     = 3'd5,
+    EXT_STATUS_COHERENT_BUSY = 3'd6
   } extent_status_e;
 
   // axi constants
@@ -133,8 +135,20 @@ package edg_pkg;
     logic                     valid;
     logic                     read;
     logic                     write;
+    logic                     coherent;
     logic [POOL_EXTENT_W-1:0] pool_extent;
   } extent_entry_t;
+
+  // reverse map entry per pool extent, two to a word
+  typedef struct packed {
+    logic                      present;
+    logic [EXTENT_INDEX_W-1:0] index;
+  } reverse_entry_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [POOL_EXTENT_W-1:0] pool_extent;
+  } extent_walk_t;
 
   typedef struct packed {
     logic                      valid;
@@ -165,6 +179,7 @@ package edg_pkg;
     logic [POOL_EXTENT_W-1:0]  pool_extent;
     logic                      read;
     logic                      write;
+    logic                      coherent;
   } extent_command_t;
 
   typedef struct packed {

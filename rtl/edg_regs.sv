@@ -311,6 +311,7 @@ module edg_regs
   logic            [ POOL_EXTENT_W-1:0] ext_pool_extent_q;
   logic                                 ext_read_q;
   logic                                 ext_write_q;
+  logic                                 ext_coherent_q;
   logic                                 ext_command_write;
   logic                                 command_valid_q;
   extent_command_t                      command_q;
@@ -327,11 +328,13 @@ module edg_regs
       ext_pool_extent_q <= '0;
       ext_read_q        <= 1'b0;
       ext_write_q       <= 1'b0;
+      ext_coherent_q    <= 1'b0;
     end else if (global_write && (global_offset == REG_EXT_ENTRY[7:0])) begin
       ext_index_q       <= global_merged[EXTENT_INDEX_W-1:0];
       ext_pool_extent_q <= global_merged[16+POOL_EXTENT_W-1:16];
       ext_read_q        <= global_merged[28];
       ext_write_q       <= global_merged[29];
+      ext_coherent_q    <= global_merged[30];
     end
   end
 
@@ -355,6 +358,7 @@ module edg_regs
       command_q.pool_extent <= ext_pool_extent_q;
       command_q.read        <= ext_read_q;
       command_q.write       <= ext_write_q;
+      command_q.coherent    <= ext_coherent_q;
     end
   end
 
@@ -507,7 +511,9 @@ module edg_regs
   logic [APB_DATA_W-1:0] ext_status_word;
   logic                  global_read_mapped;
 
-  assign ext_entry_word = {2'd0, ext_write_q, ext_read_q, ext_pool_extent_q, 4'd0, ext_index_q};
+  assign ext_entry_word = {
+    1'b0, ext_coherent_q, ext_write_q, ext_read_q, ext_pool_extent_q, 4'd0, ext_index_q
+  };
   assign ext_status_word = {25'd0, extent_state.status, 2'd0, extent_state.done, extent_state.busy};
 
   always_comb begin

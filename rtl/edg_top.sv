@@ -4,7 +4,8 @@ module edg_top
     parameter int unsigned NUM_HOSTS = 8,
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned TRACKERS = 192,
-    parameter int unsigned LOG_RECORDS = 8192
+    parameter int unsigned LOG_RECORDS = 8192,
+    parameter bit COHERENT = 1'b1
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -119,6 +120,8 @@ module edg_top
   logic extent_init_done;
   extent_state_t extent_regs_state;
   logic extent_regs_done;
+  extent_walk_t extent_filter_walk;
+  logic filter_extent_walk_done_q;
 
   // host side
   queue_head_t [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] ingress_arbiter_head;
@@ -214,7 +217,8 @@ module edg_top
 
   edg_extent_table #(
       .NUM_HOSTS   (NUM_HOSTS),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .COHERENT    (COHERENT)
   ) u_extent_table (
       .clk                           (clk),
       .rst_n                         (rst_sync_n),
@@ -226,12 +230,20 @@ module edg_top
       .ingress_extent_idle_i         (ingress_extent_idle),
       .extent_init_done_o            (extent_init_done),
       .tracker_extent_done_i         (tracker_extent_done),
+      .extent_filter_walk_o          (extent_filter_walk),
+      .filter_extent_walk_done_i     (filter_extent_walk_done_q),
       .regs_extent_command_valid_i   (regs_extent_command_valid),
       .regs_extent_command_i         (regs_extent_command),
       .regs_extent_trace_base_i      (regs_config.trace_base),
       .extent_regs_state_o           (extent_regs_state),
       .extent_regs_done_o            (extent_regs_done)
   );
+
+  // stands in for the snoop filters' walk, which answers the cycle after its request
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) filter_extent_walk_done_q <= 1'b0;
+    else filter_extent_walk_done_q <= extent_filter_walk.valid;
+  end
 
   edg_trace_control #(
       .NUM_HOSTS   (NUM_HOSTS),

@@ -19,7 +19,17 @@ module edg_extent_table_sva
     input logic           [NUM_HOSTS-1:0]                       epoch_q,
     input logic           [NUM_HOSTS-1:0]                       owners_q,
     input logic                                                 map_write,
+    input logic                                                 map_read,
     input extent_cmd_e                                          cmd_q,
+    input logic                                                 finish,
+    input logic                                                 release_coherent,
+    input logic                                                 release_mixed,
+    input logic                                                 release_clear_q,
+    input logic                                                 reverse_read,
+    input logic                                                 reverse_write,
+    input extent_walk_t                                         extent_filter_walk_o,
+    input logic                                                 filter_extent_walk_done_i,
+    input logic                                                 walk_done,
     input logic                                                 command_idle,
     input logic                                                 command_accept,
     input logic                                                 command_refuse,
@@ -31,10 +41,13 @@ module edg_extent_table_sva
 
   default clocking @(posedge clk);
   endclocking
-  // the reset only gates the properties here, it drives no flop
-  /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_n);
-  /* verilator lint_on SYNCASYNCNET */
+
+  // a net of its own keeps lint from reading rst_n as a synchronous reset here
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
+  default disable iff (in_reset);
 
   // map clear
   a_init_done_holds :
@@ -94,8 +107,83 @@ module edg_extent_table_sva
       command_refuse
       |=> extent_regs_state_o.done && (extent_regs_state_o.status == $past(refuse_status)));
 
+  // steps of the running release
+  logic [1:0] flips_q;
+  logic       walk_requested_q;
+  logic       walk_done_q;
+  logic       reverse_read_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flips_q             <= '0;
+      walk_requested_q    <= 1'b0;
+      walk_done_q         <= 1'b0;
+      reverse_read_seen_q <= 1'b0;
+    end else if (command_accept) begin
+      flips_q             <= '0;
+      walk_requested_q    <= 1'b0;
+      walk_done_q         <= 1'b0;
+      reverse_read_seen_q <= 1'b0;
+    end else begin
+      if (reverse_read) reverse_read_seen_q <= 1'b1;
+      if (map_write && (cmd_q == EXT_CMD_RELEASE)) flips_q <= flips_q + 1'b1;
+      if (extent_filter_walk_o.valid) walk_requested_q <= 1'b1;
+      if (walk_done) walk_done_q <= 1'b1;
+    end
+  end
+
+  a_plain_release_flips_once :
+  assert property (
+      map_write && (cmd_q == EXT_CMD_RELEASE) && !release_coherent |-> (flips_q == 2'd0));
+  a_coherent_release_flips_twice :
+  assert property (
+      map_write && (cmd_q == EXT_CMD_RELEASE) && release_coherent
+      |-> (flips_q == {1'b0, release_clear_q}));
+  a_second_flip_after_walk :
+  assert property (map_write && (cmd_q == EXT_CMD_RELEASE) && (flips_q != 2'd0) |-> walk_done_q);
+  a_walk_after_first_drain :
+  assert property (
+      extent_filter_walk_o.valid
+      |-> release_coherent && (flips_q == 2'd1) && !walk_requested_q && !release_clear_q);
+  a_walk_done_requested :
+  assert property (
+      filter_extent_walk_done_i |-> walk_requested_q && !walk_done_q && !extent_filter_walk_o.valid);
+  a_walk_done_taken :
+  assert property (filter_extent_walk_done_i |-> walk_done);
+  a_clear_pass_after_walk :
+  assert property ($rose(release_clear_q) |-> $past(walk_done));
+  a_release_end_order :
+  assert property (
+      finish && (cmd_q == EXT_CMD_RELEASE) && (flips_q != 2'd0)
+      |-> release_coherent ? (walk_done_q && (flips_q == 2'd2)) : (flips_q == 2'd1));
+  a_walk_pool_extent_held :
+  assert property (
+      walk_requested_q && extent_regs_state_o.busy |-> $stable(extent_filter_walk_o.pool_extent));
+
+  // reverse map
+  a_reverse_write_by_command :
+  assert property (
+      reverse_write
+      |-> extent_init_done_o && extent_regs_state_o.busy
+          && ((map_write && (cmd_q == EXT_CMD_ADD))
+              || (finish && release_coherent && walk_done_q && (flips_q == 2'd2))));
+  a_reverse_read_by_command :
+  assert property (
+      reverse_read |-> extent_init_done_o && extent_regs_state_o.busy && !reverse_write);
+  a_reverse_write_after_read :
+  assert property (reverse_write |-> reverse_read_seen_q);
+  a_releasing_write_after_verify :
+  assert property (
+      map_write && (cmd_q == EXT_CMD_RELEASE) && release_coherent |-> reverse_read_seen_q);
+  a_mixed_release_not_written :
+  assert property (map_write && (cmd_q == EXT_CMD_RELEASE) |-> !release_mixed);
+  a_add_reads_with_map :
+  assert property (reverse_read && (cmd_q == EXT_CMD_ADD) |-> map_read);
+
   c_release_drain :
   cover property (map_write && (cmd_q == EXT_CMD_RELEASE));
+  c_coherent_release :
+  cover property (finish && release_coherent);
 
 endmodule
 
@@ -118,7 +206,17 @@ bind edg_extent_table edg_extent_table_sva #(
     .epoch_q                       (epoch_q),
     .owners_q                      (owners_q),
     .map_write                     (map_write),
+    .map_read                      (map_read),
     .cmd_q                         (cmd_q),
+    .finish                        (finish),
+    .release_coherent              (release_coherent),
+    .release_mixed                 (release_mixed),
+    .release_clear_q               (release_clear_q),
+    .reverse_read                  (reverse_read),
+    .reverse_write                 (reverse_write),
+    .extent_filter_walk_o          (extent_filter_walk_o),
+    .filter_extent_walk_done_i     (filter_extent_walk_done_i),
+    .walk_done                     (walk_done),
     .command_idle                  (command_idle),
     .command_accept                (command_accept),
     .command_refuse                (command_refuse),

@@ -207,7 +207,7 @@ module tb_regs;
           'h024: r = '{KIND_OTHER, '0, '0};
           'h028: r = '{KIND_OTHER, '0, '0};
           'h040: r = '{KIND_RW, host_bits(), '0};
-          'h044: r = '{KIND_RW, 32'h3FFF_0FFF, '0};
+          'h044: r = '{KIND_RW, 32'h7FFF_0FFF, '0};
           'h048: r = '{KIND_WO, '0, '0};
           'h04C: r = '{KIND_OTHER, '0, '0};
           'h080: r = '{KIND_RW, 32'h74, '0};
