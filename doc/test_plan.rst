@@ -58,6 +58,18 @@ Top-level tests
      - both
      - 87
      - a second extent command written at each cycle from before to after the end of a running add and of a release held by a read, with EXT_STATUS, IRQ EXTENT_DONE and both commands' map changes checked against the model, and at least one refusal in the cycle the running command ends (DR26)
+   * - extent_coherent_refusals
+     - both
+     - 91
+     - every refusal of a coherent add and release and their order, a coherent pool extent refused at a second index and for another owner set, a plain add refused over it, a plain mapping made first not detected, and the pool extent free again after the release
+   * - extent_coherent_release
+     - both
+     - 92
+     - a coherent release with a read and a write of every owner held at memory and a write sent during the first drain, EXT_STATUS, IRQ_STATUS and the interrupt checked in both drains, every request classified by the step it saw
+   * - extent_coherent_reset
+     - both
+     - 93
+     - a reset before the releasing write, in the first drain and in the second drain of a coherent release, then a coherent add refused during the map clear and taken after it, with owners sending at their first credit
    * - reset_clear_random_ram
      - both
      - 6
@@ -847,6 +859,9 @@ No point is a known miss at present.
      - ``rtl/checkers/edg_arbiter_sva.sv``
    * - ``edg_extent_table_sva.c_release_drain``
      - the map write of a release
+     - ``rtl/checkers/edg_extent_table_sva.sv``
+   * - ``edg_extent_table_sva.c_coherent_release``
+     - the second map write of a coherent release, after the walk
      - ``rtl/checkers/edg_extent_table_sva.sv``
    * - ``edg_hazard_sva.c_pipe_match``
      - a grant to the line of the grant before it, still in H1

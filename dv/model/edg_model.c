@@ -47,6 +47,7 @@ typedef struct mapping {
   int valid;
   int read;
   int write;
+  int coherent;
   uint32_t pool_extent;
   int64_t dead_cycle;
 } mapping_t;
@@ -78,6 +79,7 @@ typedef struct line {
   int pending_size;
   uint64_t last_write[EDG_MAX_HOSTS];
   int64_t completed_at;
+  int drain_reads;
   struct line *next;
 } line_t;
 
@@ -108,6 +110,7 @@ typedef struct request {
   uint64_t next_write;
   int orphan;
   int64_t sent;
+  uint64_t window;
 } request_t;
 
 typedef struct command {
@@ -261,7 +264,7 @@ static const header_value_t header_values[] = {
   H(EDG_FATAL_RSP_CREDIT), H(EDG_FATAL_LINK_DOWN), H(EDG_FATAL_RSP_TIMEOUT),
   H(EDG_EXT_CMD_ADD), H(EDG_EXT_CMD_RELEASE),
   H(EDG_EXT_STATUS_OK), H(EDG_EXT_STATUS_BUSY_MAP), H(EDG_EXT_STATUS_TRACE), H(EDG_EXT_STATUS_NOT_VALID),
-  H(EDG_EXT_STATUS_NO_OWNER), H(EDG_EXT_STATUS_NOT_READY),
+  H(EDG_EXT_STATUS_NO_OWNER), H(EDG_EXT_STATUS_NOT_READY), H(EDG_EXT_STATUS_COHERENT_BUSY),
   H(EDG_EXTENT_INDEX_SHIFT), H(EDG_EXTENT_OFFSET_MASK), H(EDG_MAP_CLEAR_CYCLES), H(EDG_RATE_ONE_LINE), H(EDG_READ_LATENCY_CYCLES),
   H(EDG_AXI_LEN_SINGLE), H(EDG_AXI_SIZE_LINE), H(EDG_AXI_BURST_INCR),
   H(EDG_AXI_RESP_OKAY), H(EDG_AXI_RESP_EXOKAY), H(EDG_AXI_RESP_SLVERR), H(EDG_AXI_RESP_DECERR),
@@ -284,7 +287,8 @@ static const header_value_t header_values[] = {
   H(EDG_EXT_OWNERS_SET_MASK), H(EDG_EXT_OWNERS_SET_SHIFT),
   H(EDG_EXT_ENTRY_INDEX_MASK), H(EDG_EXT_ENTRY_INDEX_SHIFT), H(EDG_EXT_ENTRY_POOL_EXTENT_MASK),
   H(EDG_EXT_ENTRY_POOL_EXTENT_SHIFT), H(EDG_EXT_ENTRY_READ_MASK), H(EDG_EXT_ENTRY_READ_SHIFT),
-  H(EDG_EXT_ENTRY_WRITE_MASK), H(EDG_EXT_ENTRY_WRITE_SHIFT),
+  H(EDG_EXT_ENTRY_WRITE_MASK), H(EDG_EXT_ENTRY_WRITE_SHIFT), H(EDG_EXT_ENTRY_COHERENT_MASK),
+  H(EDG_EXT_ENTRY_COHERENT_SHIFT),
   H(EDG_EXT_CMD_OP_MASK), H(EDG_EXT_CMD_OP_SHIFT),
   H(EDG_EXT_STATUS_BUSY_MASK), H(EDG_EXT_STATUS_BUSY_SHIFT), H(EDG_EXT_STATUS_DONE_MASK),
   H(EDG_EXT_STATUS_DONE_SHIFT), H(EDG_EXT_STATUS_CODE_MASK), H(EDG_EXT_STATUS_CODE_SHIFT),
@@ -606,6 +610,49 @@ int edg_model_errors(void) { return errors; }
 
 /* extents */
 
+/* requests at the port up to this many cycles after the access phase of the EXT_CMD write see the old map */
+#define EXT_OLD_MAP_CYCLES 3
+
+/*
+ * Cycles by which the map lookup of a request may follow the port: I1 comes a cycle after the port, and the
+ * lookup skid holds a request while a map write takes the lookup slot. The bound is loose on purpose, which only
+ * narrows the drain check of a coherent release.
+ */
+#define EXT_LOOKUP_SLACK 8
+
+typedef struct reverse_entry {
+  int coherent;
+  int index;
+} reverse_entry_t;
+
+typedef struct drained_write {
+  int64_t sent;
+  int64_t done;
+} drained_write_t;
+
+enum { DRAIN_FIRST_END = 0, DRAIN_FIRST_WAITS = 1, DRAIN_SECOND_WAITS = 2, DRAIN_FIGURES = 3 };
+
+static reverse_entry_t reverse_map[EDG_EXTENTS];
+static int extent_pending_coherent;
+static uint32_t extent_pending_pool;
+static int64_t extent_old_until = INT64_MAX;
+static int64_t extent_new_from = INT64_MAX;
+static drained_write_t *drained_writes;
+static size_t drained_count, drained_size;
+static int64_t drain_last[DRAIN_FIGURES] = {-1, 0, 0};
+
+/* what each owner saw of the entry in the window of a recent coherent release */
+#define WINDOW_RECORDS 8
+
+typedef struct window_record {
+  uint64_t serial;
+  int64_t first_gone[EDG_MAX_HOSTS];
+  int64_t last_valid[EDG_MAX_HOSTS];
+} window_record_t;
+
+static window_record_t window_records[WINDOW_RECORDS];
+static uint64_t extent_serial;
+
 static int decode(int host, uint64_t host_line, int op, mapping_t *mapping, candidate_t *candidate)
 {
   memset(candidate, 0, sizeof(*candidate));
@@ -622,41 +669,102 @@ static int decode(int host, uint64_t host_line, int op, mapping_t *mapping, cand
   return candidate->status = EDG_ERR_NONE;
 }
 
-/* the status the extent command must report, with the change held until edg_model_ext_end */
-int edg_model_ext_begin(int cmd, int owners, int index, int pool_extent, int read, int write, int init_done,
-                        int64_t cycle)
+static mapping_t *mapping_new(int valid, int read, int write, int coherent, uint32_t pool_extent)
+{
+  mapping_t *mapping = (mapping_t *)checked_alloc(sizeof(mapping_t));
+  mapping->valid = valid;
+  mapping->read = read;
+  mapping->write = write;
+  mapping->coherent = coherent;
+  mapping->pool_extent = pool_extent;
+  mapping->dead_cycle = -1;
+  return mapping;
+}
+
+static int coherent_release_pending(void)
+{
+  return extent_pending_index >= 0 && extent_pending_cmd == EDG_EXT_CMD_RELEASE && extent_pending_coherent;
+}
+
+/*
+ * The status the extent command must report, with the change held until edg_model_ext_end. A coherent add claims
+ * its pool extent in the reverse map, and any add of a claimed pool extent is refused. A release is coherent when
+ * the entries it names are: they stay in the releasing state, which passes no RD, WR or WRM, until it completes.
+ */
+int edg_model_ext_begin_coherent(int cmd, int owners, int index, int pool_extent, int read, int write, int coherent,
+                                 int init_done, int64_t cycle)
 {
   int host_mask = (1 << num_hosts) - 1;
+  int releasing = 0;
+  uint32_t released_pool = 0;
   owners &= host_mask;
+  index &= (int)EDG_EXTENT_INDEX_MASK;
+  pool_extent &= (int)EDG_EXTENT_INDEX_MASK;
   if (!init_done) return EDG_EXT_STATUS_NOT_READY;
   if (extent_pending_index >= 0) {
     fail(cycle, "extent command issued while another is pending in the model");
     return EDG_EXT_STATUS_NOT_READY;
   }
   if (owners == 0) return EDG_EXT_STATUS_NO_OWNER;
+  int plain = 0, mixed_pools = 0;
   for (int h = 0; h < num_hosts; h++) {
     if (!(owners >> h & 1)) continue;
     mapping_t *current = extent_map[h][index];
     int valid = current && current->valid;
     if (cmd == EDG_EXT_CMD_ADD && valid) return EDG_EXT_STATUS_BUSY_MAP;
     if (cmd == EDG_EXT_CMD_RELEASE && !valid) return EDG_EXT_STATUS_NOT_VALID;
+    if (cmd != EDG_EXT_CMD_RELEASE) continue;
+    if (!current->coherent) plain = 1;
+    else if (releasing && current->pool_extent != released_pool) mixed_pools = 1;
+    else {
+      releasing = 1;
+      released_pool = current->pool_extent;
+    }
+  }
+  if (cmd == EDG_EXT_CMD_ADD && reverse_map[pool_extent].coherent) return EDG_EXT_STATUS_COHERENT_BUSY;
+
+  /* a coherent release names every owner of one coherent mapping and nothing else */
+  if (releasing && (plain || mixed_pools)) return EDG_EXT_STATUS_COHERENT_BUSY;
+  for (int h = 0; releasing && h < num_hosts; h++) {
+    mapping_t *other = extent_map[h][index];
+    if (!(owners >> h & 1) && other && other->valid && other->coherent && other->pool_extent == released_pool)
+      return EDG_EXT_STATUS_COHERENT_BUSY;
   }
   if (cmd == EDG_EXT_CMD_ADD && trace_base != 0 && pool_extent >= trace_base) return EDG_EXT_STATUS_TRACE;
+
   extent_pending_index = index;
   extent_pending_owners = owners;
   extent_pending_cmd = cmd;
+  extent_pending_coherent = cmd == EDG_EXT_CMD_ADD ? coherent != 0 : releasing;
+  extent_pending_pool = cmd == EDG_EXT_CMD_ADD ? (uint32_t)pool_extent : released_pool;
+  extent_old_until = INT64_MAX;
+  extent_new_from = INT64_MAX;
+  drained_count = 0;
+  extent_serial++;
+  if (coherent_release_pending()) {
+    window_record_t *record = &window_records[extent_serial % WINDOW_RECORDS];
+    record->serial = extent_serial;
+    for (int h = 0; h < (int)EDG_MAX_HOSTS; h++) {
+      record->first_gone[h] = INT64_MAX;
+      record->last_valid[h] = -1;
+    }
+  }
   for (int h = 0; h < num_hosts; h++) {
+    mapping_t *current = extent_map[h][index];
     extent_next[h] = NULL;
-    if (!(owners >> h & 1) || cmd != EDG_EXT_CMD_ADD) continue;
-    mapping_t *mapping = (mapping_t *)checked_alloc(sizeof(mapping_t));
-    mapping->valid = 1;
-    mapping->read = read;
-    mapping->write = write;
-    mapping->pool_extent = (uint32_t)pool_extent;
-    mapping->dead_cycle = -1;
-    extent_next[h] = mapping;
+    if (!(owners >> h & 1)) continue;
+    if (cmd == EDG_EXT_CMD_ADD)
+      extent_next[h] = mapping_new(1, read, write, coherent != 0, (uint32_t)pool_extent);
+    else if (current->coherent)
+      extent_next[h] = mapping_new(0, current->read, current->write, 1, current->pool_extent);
   }
   return EDG_EXT_STATUS_OK;
+}
+
+int edg_model_ext_begin(int cmd, int owners, int index, int pool_extent, int read, int write, int init_done,
+                        int64_t cycle)
+{
+  return edg_model_ext_begin_coherent(cmd, owners, index, pool_extent, read, write, 0, init_done, cycle);
 }
 
 static void candidate_drop(request_t *request, int drop)
@@ -671,25 +779,150 @@ static void candidate_drop(request_t *request, int drop)
   request->candidate_count = 1;
 }
 
-/* requests at the port before the access phase of the EXT_CMD write see only the old map */
+/* requests at the port up to the third cycle after the access phase of the EXT_CMD write see only the old map */
 void edg_model_ext_armed(int64_t access_cycle)
 {
   if (extent_pending_index < 0) return;
+  extent_old_until = access_cycle + EXT_OLD_MAP_CYCLES;
   for (int h = 0; h < num_hosts; h++)
     for (int t = 0; t < (int)EDG_TAGS; t++) {
       request_t *request = tag_table[h][t];
-      if (request && request->candidate_count == 2 && request->sent < access_cycle) candidate_drop(request, 1);
+      if (request && request->candidate_count == 2 && request->sent <= extent_old_until) candidate_drop(request, 1);
     }
 }
 
-/* requests after the access phase of the status read that showed the end see only the new map */
+/* requests from the setup phase of the status read that showed the end see only the new map */
 void edg_model_ext_settled(int64_t access_cycle)
 {
   if (extent_pending_index < 0) return;
+  extent_new_from = access_cycle - 1;
   for (int h = 0; h < num_hosts; h++)
     for (int t = 0; t < (int)EDG_TAGS; t++) {
       request_t *request = tag_table[h][t];
-      if (request && request->candidate_count == 2 && request->sent > access_cycle) candidate_drop(request, 0);
+      if (request && request->candidate_count == 2 && request->sent >= extent_new_from) candidate_drop(request, 0);
+    }
+}
+
+/*
+ * A request in the window of a coherent release may see the entry valid, releasing or cleared, and the requests of
+ * one host see these states in that order. Its answer tells which map it saw when one candidate alone allows it.
+ */
+static void window_note_answer(const request_t *request, int opcode, int error, int64_t cycle)
+{
+  window_record_t *record = &window_records[request->window % WINDOW_RECORDS];
+  int status = opcode == EDG_RSP_ERR && (error == EDG_ERR_UNMAPPED || error == EDG_ERR_NO_RIGHT || error == EDG_ERR_TRACE)
+                   ? error
+                   : (int)EDG_ERR_NONE;
+  int fits_old = request->candidate[0].status == status;
+  int fits_new = request->candidate[1].status == status;
+  int host = request->host;
+  if (!request->window || request->candidate_count != 2 || record->serial != request->window || fits_old == fits_new)
+    return;
+  if (fits_old && request->sent > record->last_valid[host]) record->last_valid[host] = request->sent;
+  if (fits_new && request->sent < record->first_gone[host]) record->first_gone[host] = request->sent;
+  if (record->last_valid[host] > record->first_gone[host])
+    fail(cycle, "host %d: a request at the port in cycle %lld saw the released entry valid after one in cycle %lld "
+         "saw it gone", host, (long long)record->last_valid[host], (long long)record->first_gone[host]);
+}
+
+/* the B of an owner's write while a coherent release runs */
+static void extent_note_write_done(const request_t *write, int64_t cycle)
+{
+  if (!coherent_release_pending() || !(extent_pending_owners >> write->host & 1)) return;
+  if (drained_count == drained_size) {
+    drained_size = drained_size ? 2 * drained_size : 256;
+    drained_writes = (drained_write_t *)realloc(drained_writes, drained_size * sizeof(drained_write_t));
+    if (!drained_writes) exit(2);
+  }
+  drained_writes[drained_count].sent = write->sent;
+  drained_writes[drained_count].done = cycle;
+  drained_count++;
+}
+
+/*
+ * What the writes of the owners show of a coherent release so far: the last B of a write counted in the epoch
+ * that the first map write retires, which the second epoch flip cannot precede; the old-epoch writes answered
+ * from the earliest cycle of that map write; and the writes looked up between the flips, by the bound above,
+ * that were answered after the first drain. Reads are left out, because an R does not name its request.
+ */
+static void drain_figures(int64_t figures[DRAIN_FIGURES])
+{
+  int64_t first_end = -1;
+  figures[DRAIN_FIRST_WAITS] = 0;
+  figures[DRAIN_SECOND_WAITS] = 0;
+  for (size_t i = 0; i < drained_count; i++)
+    if (drained_writes[i].sent <= extent_old_until && drained_writes[i].done > first_end)
+      first_end = drained_writes[i].done;
+  figures[DRAIN_FIRST_END] = first_end;
+  if (extent_old_until == INT64_MAX) return;
+  for (size_t i = 0; i < drained_count; i++) {
+    const drained_write_t *write = &drained_writes[i];
+    if (write->sent <= extent_old_until && write->done >= extent_old_until + 2) figures[DRAIN_FIRST_WAITS]++;
+    if (write->sent > extent_old_until && write->sent <= first_end - EXT_LOOKUP_SLACK && write->done > first_end)
+      figures[DRAIN_SECOND_WAITS]++;
+  }
+}
+
+/* the figures of the coherent release running, or else of the last one */
+int64_t edg_model_ext_drain(int which)
+{
+  int64_t live[DRAIN_FIGURES];
+  const int64_t *figures = drain_last;
+  if (coherent_release_pending()) {
+    drain_figures(live);
+    figures = live;
+  }
+  return which >= 0 && which < DRAIN_FIGURES ? figures[which] : -1;
+}
+
+/*
+ * Both drains of a coherent release are over when it completes. Every owner request that can have been looked up
+ * before the second epoch flip, and that passes decode under every map it may have seen, has completed at memory.
+ * A read is complete when its line holds an R not yet claimed by a response for it.
+ */
+static void coherent_drain_check(int64_t cycle)
+{
+  int64_t figures[DRAIN_FIGURES];
+  int64_t until = extent_old_until;
+  if (until == INT64_MAX) {
+    fail(cycle, "coherent release ended in the model without its EXT_CMD write");
+    return;
+  }
+  drain_figures(figures);
+  if (figures[DRAIN_FIRST_END] - EXT_LOOKUP_SLACK > until) until = figures[DRAIN_FIRST_END] - EXT_LOOKUP_SLACK;
+  for (int pass = 0; pass < 2; pass++)
+    for (int h = 0; h < num_hosts; h++) {
+      if (!(extent_pending_owners >> h & 1)) continue;
+      for (int t = 0; t < (int)EDG_TAGS; t++) {
+        request_t *request = tag_table[h][t];
+        int passes = 1;
+        if (!request || request->sent > until) continue;
+        for (int c = 0; c < request->candidate_count; c++)
+          if (request->candidate[c].status != EDG_ERR_NONE) passes = 0;
+        if (!passes) continue;
+        line_t *line = request->candidate[0].line;
+        if (request->op != EDG_OP_RD) {
+          if (pass == 0 && !request->completed)
+            fail(cycle, "host %d tag %d: write to pool line 0x%llx sent at %lld had no B when the coherent release "
+                 "ended, and its lookup came before the second epoch flip (first drain over at %lld)",
+                 h, t, (unsigned long long)line->pool, (long long)request->sent,
+                 (long long)figures[DRAIN_FIRST_END]);
+          continue;
+        }
+        if (pass == 0) {
+          line->drain_reads++;
+          continue;
+        }
+        if (line->drain_reads == 0) continue;
+        int returned = 0;
+        for (const snapshot_t *snapshot = line->snapshots; snapshot; snapshot = snapshot->next)
+          returned += snapshot->returned;
+        if (returned < line->drain_reads)
+          fail(cycle, "pool line 0x%llx: %d owner reads looked up before the second epoch flip, %d of them "
+               "answered at memory when the coherent release ended", (unsigned long long)line->pool,
+               line->drain_reads, returned);
+        line->drain_reads = 0;
+      }
     }
 }
 
@@ -697,6 +930,10 @@ void edg_model_ext_settled(int64_t access_cycle)
 void edg_model_ext_end(int64_t cycle)
 {
   if (extent_pending_index < 0) return;
+  if (coherent_release_pending()) {
+    coherent_drain_check(cycle);
+    drain_figures(drain_last);
+  }
   for (int h = 0; h < num_hosts; h++) {
     if (!(extent_pending_owners >> h & 1)) continue;
     mapping_t *old = extent_map[h][extent_pending_index];
@@ -709,9 +946,35 @@ void edg_model_ext_end(int64_t cycle)
           fail(recent_writes[i].cycle, "host %d tag %d: write reached memory after its extent release completed at %lld",
                recent_writes[i].host, recent_writes[i].tag, (long long)cycle);
     }
-    extent_map[h][extent_pending_index] = extent_next[h];
+    extent_map[h][extent_pending_index] = extent_pending_cmd == EDG_EXT_CMD_ADD ? extent_next[h] : NULL;
+  }
+  if (extent_pending_coherent) {
+    reverse_entry_t *reverse = &reverse_map[extent_pending_pool];
+    reverse->coherent = extent_pending_cmd == EDG_EXT_CMD_ADD;
+    reverse->index = reverse->coherent ? extent_pending_index : 0;
   }
   extent_pending_index = -1;
+  extent_old_until = INT64_MAX;
+  extent_new_from = INT64_MAX;
+  drained_count = 0;
+}
+
+/* a reset clears the maps and the reverse map, and abandons the command running */
+static void extent_reset(int64_t cycle)
+{
+  for (int h = 0; h < (int)EDG_MAX_HOSTS; h++)
+    for (int e = 0; e < (int)EDG_EXTENTS; e++) {
+      if (extent_map[h][e]) extent_map[h][e]->dead_cycle = cycle;
+      extent_map[h][e] = NULL;
+    }
+  memset(reverse_map, 0, sizeof(reverse_map));
+  extent_pending_index = -1;
+  extent_old_until = INT64_MAX;
+  extent_new_from = INT64_MAX;
+  drained_count = 0;
+  drain_last[DRAIN_FIRST_END] = -1;
+  drain_last[DRAIN_FIRST_WAITS] = 0;
+  drain_last[DRAIN_SECOND_WAITS] = 0;
 }
 
 void edg_model_set_trace_base(int base) { trace_base = base; }
@@ -746,11 +1009,18 @@ void edg_model_request(int host, int tag, int op, int64_t host_line, int64_t mas
   host_requests[host]++;
 
   int index = (int)(((uint64_t)host_line >> EDG_EXTENT_INDEX_SHIFT) & EDG_EXTENT_INDEX_MASK);
-  decode(host, request->host_line, op, extent_map[host][index], &request->candidate[0]);
-  request->candidate_count = 1;
+  mapping_t *seen = extent_map[host][index];
+  int either = 0;
   if (extent_pending_index == index && (extent_pending_owners >> host & 1)) {
+    if (cycle >= extent_new_from) seen = extent_next[host];
+    else either = cycle > extent_old_until || extent_old_until == INT64_MAX;
+  }
+  decode(host, request->host_line, op, seen, &request->candidate[0]);
+  request->candidate_count = 1;
+  if (either) {
     decode(host, request->host_line, op, extent_next[host], &request->candidate[1]);
     request->candidate_count = 2;
+    if (coherent_release_pending()) request->window = extent_serial;
   }
 
   trace_note_request(host, tag, op, request->candidate[0].pool, request->candidate[0].channel,
@@ -839,6 +1109,7 @@ void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, 
   host_responses[host]++;
   load_class_count[host][load_class & 3]++;
   if (opcode == EDG_RSP_ERR) host_errors[host]++;
+  window_note_answer(request, opcode, error, cycle);
 
   if (opcode == EDG_RSP_ERR && (error == EDG_ERR_UNMAPPED || error == EDG_ERR_NO_RIGHT || error == EDG_ERR_TRACE)) {
     if (!candidate_allows(request, error))
@@ -1312,6 +1583,7 @@ void edg_mem_b_pop(int channel_index, int64_t cycle)
     channel->round_trip_count++;
   }
   if (beat->write) {
+    extent_note_write_done(beat->write, cycle);
     beat->write->completed = 1;
     beat->write->bresp = beat->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : beat->resp;
   }
@@ -1548,12 +1820,7 @@ void edg_model_reset(int64_t cycle)
   free(doomed);
   for (int c = 0; c < (int)EDG_MAX_CHANNELS; c++) channel_clear(&channels[c]);
   memset(faults, 0, sizeof(faults));
-  for (int h = 0; h < (int)EDG_MAX_HOSTS; h++)
-    for (int e = 0; e < (int)EDG_EXTENTS; e++) {
-      if (extent_map[h][e]) extent_map[h][e]->dead_cycle = cycle;
-      extent_map[h][e] = NULL;
-    }
-  extent_pending_index = -1;
+  extent_reset(cycle);
   trace_base = 0;
   trace_note_reset(cycle);
   replay_note_reset(cycle);

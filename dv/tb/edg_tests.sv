@@ -62,6 +62,11 @@ package edg_tests_pkg;
         "fairness_no_ceiling":      fairness(name, '{1, 2, 1, 2, 1, 2, 1, 2});
         "isolation_p99":            isolation_p99();
         "utilization_uniform":      utilization_uniform();
+        "extent_coherent_refusals", "extent_coherent_release", "extent_coherent_reset": begin
+          edg_coherent_extent_tests_pkg::edg_coherent_extent_tests coherent;
+          coherent = new(env);
+          coherent.run(name);
+        end
         default: begin
           $error("unknown test %s", name);
           $fatal(1, "TEST %s FAILED", name);

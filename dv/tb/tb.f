@@ -2,6 +2,7 @@
 -Iinclude
 dv/tb/edg_tb_pkg.sv
 dv/tb/edg_env.sv
+dv/tb/edg_coherent_extent_tests.sv
 dv/tb/edg_tests.sv
 dv/tb/edg_pool_tests.sv
 dv/tb/edg_trace_tests.sv
