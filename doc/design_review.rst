@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), a third time for capture and replay before those units were built (DR17 to DR21), and a fourth time for failed log beats and the log reserve once capture and replay were built (DR22 to DR25). The last two rounds were made by reading the plan and the specification only. Every case below held for the plan or the specification, and it was fixed as stated, except DR22, whose proposed change was dropped.
+The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), a third time for capture and replay before those units were built (DR17 to DR21), a fourth time for failed log beats and the log reserve once capture and replay were built (DR22 to DR25), a fifth time for the plan of coherent sharing (DR27 to DR32), and a sixth time for the specification of coherent sharing before its RTL was written (DR33 to DR38). The last two rounds were made by reading the plan and the specification only. Every case below held for the plan or the specification, and it was fixed as stated, except DR22, whose proposed change was dropped.
 
 .. list-table::
    :header-rows: 1
@@ -194,3 +194,71 @@ The architecture plan was checked against concrete failing cases before design w
      - * dv/unit/control extent table testbench, case refusal_at_end for an add's map write and a release's drain end, and the model's rule under random commands
        * assertion a_refusal_shown of the extent table checker
        * extent_refusal_at_end, the same at the top level through APB on both builds
+   * - DR27
+     - Set S is full and line V, owned and modified by B, is at the replacement pointer. A's RDS of Y at n takes V's way in F2 but puts V in the victim buffer only at F3, so C's RDS of V at n+1 misses the buffer in F1 and the set in F2, sends no snoop and reads stale memory, and V ends both in S and in the buffer. An eviction of V at n that frees its slot at F3 likewise meets an RDO of V at n+1 that updates the freed slot.
+     - data corruption
+     - F2 forwards the victim-buffer changes of the ops in F3 and of the op whose write met its RAM read (insert, holder update, free) as it forwards the set word, and settles the buffer hit in F2.
+     - * model cases filter_dr27_insert_n1, filter_dr27_insert_n2, filter_dr27_free (FL-3, FL-4, FL-5)
+       * the filter unit's own testbench and the top-level tests are not written yet, because the filter RTL is not built
+   * - DR28
+     - While capturing, the eviction of X at n+1 (owner A) waits behind n until A's DATA reaches staging. RDO of Y and Z at n+3 and n+5, lines owned by A, take A's two owner slots and are answered, but strict issue keeps them behind n+1, which waits for a slot. The channel stops with every snoop answered.
+     - hang
+     - Owner slots are given in commit order, and a commit without a free slot waits its turn in commit order.
+     - * model case coherence_slots_at_snoop (CO-4)
+       * no top-level test yet, because the snoop path is not built
+   * - DR29
+     - B owns and has modified X in coherent extent E. A release clears the maps, B's WB of X in the next cycle gets ERR and its data is discarded, the walk evicts X, B answers without data, goes fatal, and X is poisoned.
+     - data loss, a compliant host made fatal
+     - A coherent release puts the entries into a releasing state in which WB and EVC pass and other opcodes get ERR 1, walks the filters after the first drain, and clears the entries with a second epoch flip and drain once the walk's evictions have completed.
+     - * extent_coherent_release and extent_coherent_reset, the releasing state, both drains and the walk step at the top level on both builds
+       * dv/unit/control extent table testbench, the coherent release steps with requests in flight at each step
+       * WB and EVC in the releasing state are not tested yet, because the ingress does not decode them
+   * - DR30
+     - B's RDO of Y is queued when B's link falls. If it commits before the walk, Y is owned by B and the walk poisons valid memory although B never got the line, and if after, Y stays owned by B, a later RDS poisons it, and a restarted B answers without data and goes fatal again.
+     - isolation breach, data loss
+     - A commit of a fatal host never makes it a holder, and the fatal host's walk starts after its queued and in-ingress requests have committed or been rejected.
+     - * model cases coherence_fatal_made_holder, coherence_fatal_walk_first (CO-8, CO-11), filter_walk_keeps_buffer (FL-11)
+       * no top-level test yet
+   * - DR31
+     - Before the cut B owns X. After it, A's RDS of X is logged, and the capture issues B's write-back of X and then the read. The replay starts with X in no filter and issues the read alone, and the records match, so no divergence is raised although the command sequences and A's data differ.
+     - requirement missed
+     - The capture's start drain and a replay start walk every filter and evict every line, so both runs start from an empty filter, and a replay needs memory as the capture's start walk left it.
+     - * model cases filter_capture, filter_capture_two_ways and filter_walk_once (FL-10)
+       * no top-level capture of coherent traffic yet
+   * - DR32
+     - Once a channel's filter is full, every RDS or RDO miss makes a victim. With four eviction entries living about 160 cycles each, evictions run at about 0.025 per cycle, the victim buffer fills and every coherent head waits, other hosts' hits included.
+     - budget missed, isolation breach
+     - EVICT_RESERVE is a register in the reserve sum, the victim buffer has two slots per host, a slot is reserved at the grant, and a host's RDS and RDO heads wait only on its own slots. The specification gives the miss rate of a full filter.
+     - * model cases filter_shared_slots and filter_reserve_at_victim (FL-7, FL-8)
+       * no top-level thrashing test yet
+   * - DR33
+     - Host C withholds response credits, so its staging FIFO is full. Its stale EVCs of X1 and X2 cannot move their CMPs to staging, so on coherent lines they never wake A's RDO of X1 and D's RDO of X2, which hold both owner slots of host B, and every later commit that snoops B waits until C's response timeout. Under capture the woken successor also waits at the head of strict issue.
+     - isolation breach, hang with RSP_TIMEOUT 0
+     - A coherent successor is woken as on any other line, when the predecessor's response joins its host's ready list, and snoops keep their order with the responses of each (channel, host) pair from that point on.
+     - * model cases coherence_fatal and coherence_fatal_strict, in which a response joins its host's order as soon as it is ready
+       * no top-level test yet
+   * - DR34
+     - A's RDO of X is answered ERR 4, yet A is the owner. C's RDS of X snoops A, which answers with arbitrary data and no poison, and C's DATA returns it unpoisoned.
+     - data corruption
+     - An owner whose RDS or RDO was answered ERR 4 or 5 answers with poison set, and its WB carries poison, until it has written every byte of the line.
+     - * not covered yet, because the snoop path is not built
+   * - DR35
+     - Host B owns most lines of a full filter and answers every snoop just inside SNOOP_TIMEOUT. Evictions of its lines keep every EVICT_RESERVE entry for tens of thousands of cycles, so host A's victims, of lines B never held, wait for an entry and hold A's slots and heads.
+     - isolation breach
+     - A victim keeps its slot until its eviction completes, and EVICT_RESERVE resets to the number of victim slots of a channel where TRACKERS allows, so every victim finds an entry.
+     - * not covered yet
+   * - DR36
+     - A's slot 0 holds a victim and slot 1 is free. A's RDS of Y1 is picked at t and reserves slot 1. At t+1 the slot test still sees the state of t and picks A's RDS of Y2. Both miss, and two victims meet one slot.
+     - data corruption
+     - The slot is judged at the pick, counting the reservations of every earlier pick.
+     - * model case filter_reserve_at_victim, with the reservation at the grant
+   * - DR37
+     - A triggered capture on the large build with no coherent extent mapped walks 1,024 sets on every channel at its start, which adds about 5% to the logging cost of the triggered capture.
+     - requirement missed
+     - Each channel counts the lines of its filter and victim buffer, and a walk on a channel whose count is zero ends at once.
+     - * not covered yet, because the filter is not built
+   * - DR38
+     - A coherent release during replay reaches its walk, whose victims can never be committed under the replay gate, so the walk fills a host's slots and that host's next record times out, or the replay hangs with REPLAY_TIMEOUT 0.
+     - hang, false divergence
+     - The walk of a coherent release waits until the replay has ended.
+     - * not covered yet, because the filter is not built
