@@ -7,10 +7,16 @@ before the hazard unit and the replay sequencer were built. The message model
 same-line chaining, memory, responses, capture and replay. The hazard model
 (``model/edg_hazard.m``) steps one channel's hazard unit cycle by cycle, and
 its capture cases place the arbiter's capture rule and the host queues in
-front of it. Both are checked with Rumur, whose verifier is C compiled with
-``-O2 -mcx16``. ``make model`` runs ``model/run_models.sh``, which builds
-every model case, limits each verifier run to five minutes and prints a
-result line for each model, followed by one line per case. It fails on any
+front of it. The rules of coherent sharing were checked in two further
+models before the snoop filter and the snoop path were built, the coherence
+model (``model/edg_coherence.m``) of the messages and the filter model
+(``model/edg_filter.m``) of one channel's filter pipeline, cycle by cycle,
+described at the end of this chapter. Every model is checked with Rumur,
+whose verifier is C compiled with ``-O2 -mcx16``. Each model keeps its cases
+in a file beside it (``model/NAME.cases``), and ``make model`` runs
+``model/run_models.sh``, which builds every case of every model, limits each
+verifier run to five minutes and prints a result line for each model,
+followed by one line per case. It fails on any
 error, time-out or missing tool, and on a fix-off case that does not report
 its expected counterexample. It is not part of CI. The verifiers of a model
 are compiled in parallel and then run one at a time.
@@ -792,3 +798,1059 @@ CR-8, strict entries queued at the stop (strict issue per entry)
    the tracker's issue stage holds eight commands of the channel, so the
    test must keep that many commands waiting behind X to hold Y in the
    hazard unit.
+
+Coherence model
+~~~~~~~~~~~~~~~
+
+The message model of coherent sharing (``model/edg_coherence.m``) checks
+the protocol of the snoop filter, the eviction requester and the snoops
+before their RTL is written. It holds one channel, two hosts with caches
+(three in three cases) and two lines of a coherent extent. The filter has
+one set of one way, so a miss on one line makes the other a victim. Each
+commit reads and writes the filter in one step, in commit order, and the
+cycles of the filter pipeline are left to the filter pipeline model. Rules
+interleave freely, one message or step per firing.
+
+* A host caches a line as shared or owned. It sends RDS, RDO, RD or WR for
+  a line it does not hold, and RDO also from a shared copy. It makes silent stores to an owned line, sends WB when an
+  owned line leaves, and drops a clean line either with EVC or silently.
+  Each host has one request per line outstanding at most, and two cached or
+  uncached requests per run. Writebacks and EVC are not counted.
+* Requests wait in the host's channel queue and commit in arrival order. The
+  arbiter commits any host head, or the head of the victim buffer as an
+  eviction commit. A host's heads are held while both of its victim slots
+  are taken.
+* A commit reads the line's state from the set or, on a hit there, from the
+  victim buffer, and writes the outcome back in the same step. The outcome
+  table of the architecture plan is followed, together with the decisions
+  listed below. A miss that gains holders takes the way, and the old line
+  moves to the victim buffer in a slot of the requester. The commit plans
+  the snoops (SNP_DATA to the owner for RDS and RD, SNP_INV to every other
+  holder for RDO, WR and evictions) and whether the owner's line is
+  expected.
+* Owner slots (two per host) are assigned in commit order. An entry that
+  needs one waits behind every older entry that waits for a slot of the same
+  owner.
+* An entry on a line waits until every older entry of the line has woken it.
+  A host request wakes its successor when its response moves to staging,
+  and an eviction when it completes. A woken entry that holds its owner slot
+  sends all its snoops in one step into the hosts' lanes.
+* Each host has one lane that carries its responses and snoops in first in,
+  first out order. A host answers a snoop with the line when it owns the
+  line in its cache or has a WB of it in flight that has not answered yet,
+  and without data otherwise. The answer reaches its entry in the same
+  step and is checked there against the filter state of the commit.
+* When its answers are in, an entry writes the owner's line (or poison) and
+  then issues its own read or write. Memory completes a command in the step
+  it issues. With strict issue every memory command waits until every older
+  entry has issued all of its commands, as while capturing. The response
+  then waits a step of its own before it moves to staging.
+* With ``FATAL`` set, one host may go fatal once, at any point. Its snoops
+  pending at that moment count as answered, an entry that expected its line
+  writes poison, its lane and cache are lost, its queued requests still
+  commit under the DR30 rules, and its responses are dropped. Its walk runs
+  once its queue is empty, clears its holder bit in the set and moves a line
+  it owns to the victim buffer as a poison victim, in one of its own slots.
+* Data is a version per line. Every copy (memory, caches, WBs in flight,
+  owner slots, DATA in flight) records only whether it holds the line's
+  latest write, which is all that the checks compare. A silent store and
+  each WR make a new latest write, and so does a poison write.
+
+.. list-table:: Coherence model options
+   :header-rows: 1
+
+   * - Constant
+     - Default
+     - Meaning
+   * - ``HOSTS``, ``LINES``, ``REQUESTS``
+     - 2, 2, 2
+     - size (cached or uncached requests per host)
+   * - ``OWNER_SLOTS``, ``VICTIM_SLOTS``
+     - 2, 2
+     - owner slots and victim buffer slots per host
+   * - ``HOST_RD``
+     - 1
+     - 0 leaves RD out of the hosts' requests
+   * - ``STRICT_ISSUE``
+     - 0
+     - 1 issues every memory command in commit order
+   * - ``FATAL``
+     - 0
+     - 1 lets one host go fatal once
+   * - ``STAGE_AT_ONCE``
+     - 0
+     - 1 moves a response to staging in the step it is ready
+   * - ``WAKE_AT_STAGING``
+     - 1
+     - 0 wakes the successor at the memory completion of its predecessor
+   * - ``ORDERED_LANE``
+     - 1
+     - 0 lets a host take the messages of its lane in any order
+   * - ``SLOTS_IN_COMMIT_ORDER``
+     - 1
+     - 0 assigns an owner slot when the entry sends its snoops, in any order
+       (DR28)
+   * - ``ANSWER_BY_FILTER``
+     - 1
+     - 0 makes hosts answer with data only from an owned copy in the cache,
+       and the pool take the data when it comes
+   * - ``WR_DROPS_OWNER_DATA``
+     - 1
+     - 0 makes a WR keep the owner's line and write it after its own data
+   * - ``STALE_WB_DROPPED``
+     - 1
+     - 0 writes the data of a WB by a host that holds no copy in the filter
+   * - ``FATAL_NEVER_HOLDER``
+     - 1
+     - 0 lets a fatal host's RDS and RDO make it a holder (DR30)
+   * - ``FATAL_WALK_AFTER_QUEUE``
+     - 1
+     - 0 starts a fatal host's walk at once (DR30)
+   * - ``WB_ANSWERS_ONCE``
+     - 1
+     - 0 lets a WB in flight answer every snoop of its line with data until
+       its CMP
+   * - ``POISON_ANY_WRITEBACK``
+     - 0
+     - 1 extends the check against poison beside a queued WB from the walk
+       to every poison write
+   * - ``POISON_RECEIVED_ONLY``
+     - 0
+     - 1 accepts poison only for a line that the fatal host had received as
+       owner or was writing back
+   * - ``FATAL_OWNER_WAITS``
+     - 0
+     - 1 adds the change proposed under finding 2 below
+
+.. list-table:: Coherence model properties
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - a line owned in one host's cache is in no other host's cache
+     - invariant
+   * - every cached copy holds the line's latest write
+     - invariant
+   * - a filter line has a holder, and an owned line exactly one
+     - invariants
+   * - every read returns the latest write
+     - assertion at the read
+   * - a WB or an owner's line never writes data older than the latest write
+     - assertions at the write
+   * - DATA and CMP reach a host only for its outstanding request of that
+       kind, and an answer only for an outstanding snoop
+     - assertions
+   * - an owner answers with the line, and a holder that does not own
+       without it (the pool's fatal checks)
+     - assertions
+   * - a line is poisoned only if the filter named a fatal host its owner
+       when it went fatal, and a walk victim only once the fatal owner's WB
+       of the line has committed
+     - assertions at the poison write
+   * - no queue, lane, victim buffer, owner slot or tracker entry overflows
+     - assertions
+   * - every request is answered and every entry completes
+     - deadlock detection (a state with no enabled rule)
+
+Every rule but the idle self-loop moves a run forward, because requests are
+counted, a store is only made while another copy still holds the latest
+write, and each drop and writeback gives up a copy. The state graph has no
+other cycle, so a run that cannot finish ends in a state with no enabled
+rule. Top-level cover properties make each pass case show that it reaches a
+snoop to a host whose WB is in flight, a WB queued behind a commit that took
+its line, an eviction of an owned line that waits for its predecessor, and,
+where the case allows it, an entry waiting for an owner slot, an answered
+entry held by strict issue, a fatal owner's line waiting for its poison and
+an entry waiting for a fatal owner's queue.
+
+Four reductions keep the cases within five minutes, and none of them drops
+an order that the checks depend on. Memory commands and completion are made
+in the step that enables them, because an answered and woken entry holds its
+line alone and its commands give the same data in any later step. A host
+reads its lane in the step a message arrives, because it can make any of its
+own moves before the pool sends the message instead, and the pool's sends,
+staging and commits stay free. A host that holds nothing and has nothing in
+flight does not go fatal, because its failure then only stops its later
+requests, which a host that sends nothing more shows already. With
+``STAGE_AT_ONCE`` a response also moves to staging in the step it is ready.
+This is used only with the wake at staging and the ordered lane, where a
+later move to staging only delays the wake.
+
+The model leaves out the filter pipeline and its forwarding (DR27, in the
+filter pipeline model), more ways and sets, more channels, WRM (which writes
+the owner's line first, as RDO does), poison carried in data, request and
+response credits and the staging depth (a host takes its messages at once),
+tracker limits and EVICT_RESERVE, QoS, the capture rule's in-flight test,
+capture start, replay and logging (DR31), the coherent extent add and
+release and its walk (DR29), the capture and replay start walks,
+SNOOP_TIMEOUT, answers against the rule (every host obeys it, so the pool's
+fatal checks are assertions), non-coherent extents, the port restart and a
+second fatal host. Hosts keep one request per line outstanding, and never
+send RD or WR for a line they hold. Answers name their snoop by host and
+line, which is unique because at most one entry of a line has snoops out at
+a time. With three hosts, two lines and two requests per host the run had not finished
+after 400 seconds and 3.5 million states, even with ``STAGE_AT_ONCE`` and
+without RD, so the three-host cases use one line or one request per host.
+DR28 needs three lines owned by one host when it has two owner slots, and a
+three-line run of that fix-off case had not finished after 400 seconds and
+5.3 million states, so the case has one owner slot.
+
+Coherence findings
+^^^^^^^^^^^^^^^^^^
+
+With every fix in place no error is found. The model found one rule missing
+from the plan and two gaps in the DR30 fix.
+
+#. An answer from a WB in flight gives up ownership. After a host has
+   answered SNP_DATA from its WB, the filter lists it as a holder that does
+   not own, so a second snoop of the line before the WB's CMP (an eviction,
+   or an RDO or WR of another host) must be answered without data. Answering
+   both with data makes the pool see a holder's answer with data, and the
+   host goes fatal (``coherence_wb_answers_twice``, CO-1). The host agents
+   and the specification must state that a WB's copy answers one snoop.
+#. A line is poisoned while its fatal owner's WB of it is queued. DR30 keeps
+   the walk behind the fatal host's queued requests, but another host's
+   commit on the line, an eviction of the line, or an entry whose snoop was
+   pending at the fatal cycle, writes poison in the meantime, and the WB
+   then commits after it and writes nothing (CO-9). The data the host sent
+   before its fatal cycle is lost. The model checks a change that closes
+   this: an entry that needs a fatal owner's line waits until the fatal
+   host's queued requests have committed, a WB of the line among them
+   supplies the line from its write-data slot, and poison is written only if
+   none does. With that change and the stronger check, the fatal case passes
+   (``coherence_fatal_owner_waits``). It can stall a strict channel for as
+   long as the fatal host's queue takes to commit.
+#. A line is poisoned although the fatal host never received it. An RDO
+   committed before the fatal cycle makes the host the owner, and its DATA
+   is then dropped, but the filter still names it, so the next commit on the
+   line or the walk writes poison over memory that holds the latest write
+   (CO-10). No change is proposed, because the pool cannot clear the owner
+   out of commit order. The specification must state it as a loss of the
+   fatal host, alongside lines that it really did hold.
+
+Removing a fix gives the following results.
+
+* With the wake at memory completion instead of staging, a snoop reaches the
+  previous owner ahead of its own DATA, so it answers without data and the
+  pool makes a compliant host fatal (CO-2). A lane that lets a snoop pass a
+  response does the same (CO-3).
+* With owner slots assigned when snoops are sent (DR28), a younger entry
+  takes the owner's slot and is answered, strict issue holds it behind an
+  older entry that waits for that slot, and the channel stops with every
+  snoop answered (CO-4).
+* With answers by cache state, an owner whose line is in a WB answers
+  without data, and the read that follows returns stale memory (CO-5).
+  Replay would also differ, because the pool's commands would then depend on
+  when the WB was sent.
+* A WR that keeps the owner's line and writes it after its own data leaves
+  memory older than the WR (CO-6). A stale WB that is written does the same
+  (CO-7).
+* A fatal host made owner by its own queued RDO (DR30) gets a line it never
+  held poisoned by the next commit on the line (CO-8). A walk that does not
+  wait for the queue poisons a line whose WB is still queued (CO-11).
+
+Decisions taken in the coherence model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The plan does not state the following rules. The specification must state
+them, and the RTL must follow them or the model must be changed with it.
+
+* An RDS or RDO by the line's owner is not snooped, reads memory and leaves
+  the filter unchanged, so the line stays owned by that host. A host must
+  write an owned line back before it asks for it again. The model's hosts
+  never do.
+* An RDO by a shared holder snoops every other holder, reads memory and
+  answers DATA. There is no upgrade without data. A SNP_INV that reaches the
+  holder first, from an older commit, removes its copy, and the host answers
+  without data.
+* A WB by a holder that no longer owns the line (it answered SNP_DATA from
+  that WB) acts as its EVC. The holder is removed, nothing is written and
+  CMP is returned, because the line reached memory with the answer.
+* An EVC by the owner removes it and writes nothing. A host must use WB for
+  a line it owns.
+* A WB or EVC is judged by the filter state at its own commit, after every
+  older commit of its line. A WB whose host lost ownership to such a commit
+  acts as its EVC, or as a stale WB if the host holds nothing. A host with a
+  WB in flight answers the first snoop of the line with that WB's line
+  (finding 1).
+* A snoop that reaches a host while its own request of that line is
+  outstanding concerns a commit older than that request, because every
+  older response of the line reaches the host first. The host answers by
+  its cache alone.
+* Every entry of a coherent line, also one without a memory command (a
+  stale WB, an EVC, an eviction without owner), completes only after it has
+  been woken, so chain wakes stay in commit order. An eviction wakes its
+  successor when its last write completes, or when its last answer arrives
+  if it writes nothing.
+* An entry sends its snoops together, once it is woken and holds its owner
+  slot. A WR takes no owner slot. Its owner is still snooped with SNP_INV
+  and answers with the line, which is dropped on arrival.
+* An owner slot is freed when the owner's line is written to memory.
+* An eviction sends SNP_INV to every holder, the host whose slot holds the
+  victim included.
+* A request that hits a line in the victim buffer updates it there. The
+  line does not return to the set, and its eviction takes the holders it
+  has at its own commit. A set line left without holders frees its way.
+* The arbiter holds every head of a host on a coherent extent while both of
+  its victim slots are taken, not only RDS and RDO.
+* A fatal host's walk puts its owned line in one of the fatal host's own
+  victim slots and waits while both are taken. A WB by a fatal host that no
+  longer owns the line does nothing, like its EVC.
+* A host never sends RD, WR or WRM for a line it holds, because WR and WRM
+  leave no host copy, its own included.
+
+Coherence model runs
+^^^^^^^^^^^^^^^^^^^^
+
+The figures below are from one run of ``model/run_models.sh`` with
+``MODEL_ONLY='^coherence'``, ``MODEL_THREADS=1`` and ``MODEL_JOBS=2``, with
+Rumur 2025.02.02, on an eight-core machine under a load average of
+about five. Each verifier ran on one thread. The whole run took 18 minutes,
+of which compiling the generated C took about eight. The time is the
+verifier's own and varies with the load, and a run under a load average of
+about six took up to a quarter longer.
+
+.. list-table:: Coherence model runs
+   :header-rows: 1
+
+   * - Case
+     - Options
+     - Result
+     - States
+     - Time (s)
+   * - ``coherence_live``
+     - design
+     - no error
+     - 859,376
+     - 63
+   * - ``coherence_strict``
+     - ``STRICT_ISSUE=1``
+     - no error
+     - 934,506
+     - 76
+   * - ``coherence_strict_one_slot``
+     - ``STRICT_ISSUE=1 OWNER_SLOTS=1``
+     - no error
+     - 909,542
+     - 69
+   * - ``coherence_fatal``
+     - ``FATAL=1 STAGE_AT_ONCE=1``
+     - no error
+     - 939,575
+     - 89
+   * - ``coherence_fatal_strict``
+     - ``FATAL=1 STRICT_ISSUE=1 OWNER_SLOTS=1 HOST_RD=0 STAGE_AT_ONCE=1``
+     - no error
+     - 1,330,722
+     - 113
+   * - ``coherence_three_hosts``
+     - ``HOSTS=3 LINES=1 REQUESTS=3``
+     - no error
+     - 108,501
+     - 7
+   * - ``coherence_three_hosts_two_lines``
+     - ``HOSTS=3 REQUESTS=1``
+     - no error
+     - 40,304
+     - 4
+   * - ``coherence_three_hosts_fatal``
+     - ``HOSTS=3 REQUESTS=1 FATAL=1``
+     - no error
+     - 281,525
+     - 28
+   * - ``coherence_wake_at_memory``
+     - ``WAKE_AT_STAGING=0``
+     - owner's snoop answer without data (CO-2)
+     - 1,238
+     - 0
+   * - ``coherence_unordered_lane``
+     - ``ORDERED_LANE=0``
+     - owner's snoop answer without data (CO-3)
+     - 6,867
+     - 0
+   * - ``coherence_slots_at_snoop``
+     - ``STRICT_ISSUE=1 OWNER_SLOTS=1 SLOTS_IN_COMMIT_ORDER=0``
+     - deadlock (CO-4)
+     - 411,851
+     - 25
+   * - ``coherence_answer_by_cache``
+     - ``ANSWER_BY_FILTER=0``
+     - read does not return the latest write (CO-5)
+     - 15,036
+     - 0
+   * - ``coherence_wr_keeps_owner_data``
+     - ``WR_DROPS_OWNER_DATA=0``
+     - owner's line older than the latest write (CO-6)
+     - 4,635
+     - 0
+   * - ``coherence_stale_wb_written``
+     - ``STALE_WB_DROPPED=0``
+     - writeback older than the latest write (CO-7)
+     - 39,197
+     - 2
+   * - ``coherence_wb_answers_twice``
+     - ``WB_ANSWERS_ONCE=0``
+     - holder's snoop answer with data (CO-1)
+     - 95,436
+     - 5
+   * - ``coherence_fatal_made_holder``
+     - ``FATAL=1 FATAL_NEVER_HOLDER=0``
+     - line poisoned that no fatal host owned (CO-8)
+     - 5,275
+     - 0
+   * - ``coherence_fatal_walk_first``
+     - ``FATAL=1 FATAL_WALK_AFTER_QUEUE=0``
+     - line poisoned while its owner's writeback is queued (CO-11)
+     - 25,507
+     - 1
+   * - ``coherence_fatal_poison_beside_wb``
+     - ``FATAL=1 POISON_ANY_WRITEBACK=1``, finding
+     - line poisoned while its owner's writeback is queued (CO-9)
+     - 14,556
+     - 1
+   * - ``coherence_fatal_poison_unreceived``
+     - ``FATAL=1 POISON_RECEIVED_ONLY=1``, finding
+     - line poisoned that no fatal host owned (CO-10)
+     - 5,548
+     - 0
+   * - ``coherence_fatal_owner_waits``
+     - ``FATAL=1 POISON_ANY_WRITEBACK=1 FATAL_OWNER_WAITS=1 STAGE_AT_ONCE=1``
+     - no error
+     - 1,082,902
+     - 103
+
+The two cases marked as findings check properties that the plan does not
+meet, and are expected to find their counterexample until the plan changes.
+
+Coherence counterexamples as directed tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Hosts A and B are any two hosts, and X and Y are lines of one coherent
+extent on one channel. Where a test needs a victim, X and Y map to one
+filter set whose other ways hold lines cached by a third host, so that a
+miss on one of them evicts the other. Commit order is the order of the
+grants, and the tests place it by holding the other host's requests back at
+the port. To hold a response out of staging, a host withholds its response
+credits until its (channel, host) staging FIFO is full. Every test runs
+with host agents that obey the answer rule and with the reference model
+checking ownership and data at every answer and response, and must end with
+no fatal host unless it makes one fatal itself.
+
+CO-1, two snoops against one WB in flight (finding 1)
+   A's RDO(X) commits, then B's RDS(X). A receives DATA and sends WB(X)
+   before B's SNP_DATA reaches it, and answers it from the WB with the line.
+   B receives DATA and sends RDO(X), which commits before A's WB. A answers
+   its SNP_INV without data, because the WB has answered once. A must not go
+   fatal, B must own X with A's data, and A's WB must end with CMP and no
+   memory write. The test must also place an eviction of X in place of B's
+   RDO.
+
+CO-2, wake at memory completion
+   A's RDO(X) commits, then B's RDS(X). A's DATA is held out of staging.
+   Without the wake at staging, B's entry is woken by A's R and sends
+   SNP_DATA to A, which has no copy yet and answers without data, and the
+   pool makes A fatal. The design must send B's snoop only after A's DATA
+   has entered staging, and A must answer with the line.
+
+CO-3, a snoop passing a response in the lane
+   As CO-2, with A's DATA in staging before B's snoop. The port must deliver
+   A's DATA before the snoop, and A's agent must see them in that order.
+
+CO-4, owner slots taken out of commit order (DR28)
+   A sends RDO(X) then RDO(Y), and B sends RDS(Y) then RDO(X). The grants
+   are A's RDO(X), A's RDO(Y), which evicts X owned by A, B's RDS(Y), B's
+   RDO(X), which hits X in the victim buffer, then the eviction of X. Strict
+   issue holds, and A has one owner slot. When A's DATA(X) reaches staging,
+   B's RDO(X) is woken first. With slots taken at the snoop, it takes A's
+   slot, and B's RDS(Y), woken after A's DATA(Y), waits for it while strict
+   issue holds B's RDO(X) behind it. With two slots, the top-level test
+   needs three lines owned by A: A owns Y and Z, A's RDO(X) is held out of
+   staging, and B's RDS(X), RDS(Y) and RDS(Z) commit in that order while
+   capturing. The channel must complete all of them in commit order.
+
+CO-5, answer by cache state
+   A's RDO(X) commits, then B's RDS(X). A receives DATA, stores and sends
+   WB(X) before B's SNP_DATA reaches it. A must answer with the line from its
+   WB, and B's DATA must carry A's store. Without the rule, A answers
+   without data and B reads stale memory.
+
+CO-6, WR keeping the owner's line
+   B's RDO(X) commits, then A's WR(X). B answers the SNP_INV with the line.
+   The only memory write of the WR must be A's data, and a read of X after
+   the WR's CMP must return it.
+
+CO-7, stale WB
+   B's RDO(X) commits, then A's WR(X), then B's WB(X), sent after B's DATA.
+   B answers the WR's SNP_INV from its WB. The WB must then commit with no
+   memory write and return CMP, and a read of X after both must return A's
+   data.
+
+CO-8, fatal host made owner by its own RDO (DR30)
+   A's RDO(X) is queued when A's link falls, and B's RDS(X) commits after
+   it. A's RDO must act as RD, B's DATA must carry the latest write without
+   poison, and no write with WUSER poison may reach X.
+
+CO-9, poison beside a queued WB (finding 2)
+   A owns X after its RDO and sends WB(X). A's link falls while the WB is
+   queued, and B's RDS(X) is granted before it. The plan gives B poisoned
+   DATA and drops A's WB. With the proposed change B's entry waits for A's
+   queue and B's DATA carries A's line. The test must also place the fall
+   after B's SNP_DATA has been sent and before A answers.
+
+CO-10, poison for a line never received (finding 3)
+   A's RDO(X) commits and A's link falls before its DATA leaves the port.
+   B's RDS(X) then commits. The plan writes poison and B receives poisoned
+   DATA, although memory held the latest write. The test records this as
+   the specified loss.
+
+CO-11, walk ahead of the fatal host's queue (DR30)
+   A owns X after its RDO, sends WB(X), and its link falls while the WB is
+   queued. The walk must wait until the WB has committed, so X is written
+   with A's line and never poisoned, and a later read of X by B must return
+   A's data.
+
+Filter model
+~~~~~~~~~~~~
+
+The filter model (``model/edg_filter.m``) steps one channel's snoop filter
+unit cycle by cycle, before its RTL is written. It holds the set array
+behind its RAM with the per-set replacement pointer, the victim buffer with
+its slots, reservations and age order, the three pipeline stages, the
+eviction requester and the walk. The channel has one set, and every line of
+the model maps to it. One rule firing is one clock cycle, in which at most
+one op enters F1: a coherent commit of any host, opcode and line, an
+eviction commit, a walk step, or none. A walk starts, and a host fails,
+between two cycles. The cycle proceeds as follows, for an op that enters F1
+in cycle n.
+
+#. F1, cycle n. The set of the op's line is read from the RAM, and the line
+   is compared with every valid victim-buffer slot, both as they stand
+   before the writes of cycle n. A RAM read of a set written in the same
+   cycle returns the old data. An RDS or RDO commit reserves the
+   lowest-numbered free slot of its host at its grant, and a walk step
+   reserves a free slot that it may use. An eviction commit takes the
+   oldest victim not yet taken.
+#. F2, cycle n+1. The set word is the RAM data, replaced by the word
+   written in cycle n if there was one, and by the word of the op in F3 if
+   there is one. The victim-buffer entry is read in F2 from the slot that
+   hit in F1, and the hit is dropped if that slot is free by then. F2 adds a
+   hit on the slot inserted in cycle n, by comparing its line with the op's
+   line, and on the slot that the op in F3 inserts. It takes the holders
+   that the op in F3 writes into the hit slot, drops the hit if that op
+   frees the slot, and applies the clear of a fatal walk step in F3. The
+   ways are then matched and the outcome is computed on the way, on the
+   buffer entry, or on an absent line, which is placed in the set if the
+   outcome leaves it a holder.
+#. F3, cycle n+2. The set word is written back, the victim-buffer change is
+   made (an insert into the reserved slot, a holder update or a free), a
+   fatal walk step clears its host in every slot, a reservation that took
+   no victim is released, and the plan goes to the tracker.
+
+Every op writes its set word back in F3, changed or not, so every op,
+including one that changes nothing, needs the forwarding. The model takes
+the RAM's current contents for the word written in cycle n, which is the
+write register in the RTL.
+
+A walk step takes at most one victim, the lowest-numbered way that
+qualifies, and counts in F2 the further ways that qualify. The next step
+reads the same set again if the count is not zero, and the next set
+otherwise. The count is known in F2, so walk steps enter F1 at most every
+second cycle. The qualifying ways are every valid way for a capture or
+replay start, the lines of the extent for a release, and the lines owned by
+the failed host for a fatal walk. A fatal walk step also removes the host
+from every other way of the set, invalidating a way left without holders,
+and from every victim-buffer slot, where a line it owned becomes a poisoned
+line without holders. A capture or replay step sets the pointer of its set
+to way 0.
+
+The model's inputs are free in every cycle, within the rules that the
+arbiter and the rest of the block keep:
+
+* RDS and RDO of a host are granted only while it has a free slot. Other
+  opcodes never make a victim, reserve nothing and are never held.
+* While capturing, no coherent commit is granted from the walk's start
+  until the walk has ended and the victim buffer is empty.
+* While an extent is being released, its lines take only WB and EVC. The
+  release walk starts when no other commit to the extent is in the
+  pipeline, which the release drain guarantees.
+* A failed host commits nothing after its failure. Its walk starts at once,
+  and the port restarts as soon as the walk's last step has left F3, the
+  earliest that the restart rule allows.
+* Walks do not overlap.
+
+The model checks each op at F3 against two references kept in its state. A
+sequential filter applies the same op, one at a time in commit order, to a
+set and an ordered victim list of its own, with the same rules of outcome,
+placement and walk. The host copies record what each host can hold, from
+the commands it receives (an SNP_INV drops a copy, an SNP_DATA leaves the
+owner a shared copy, a failed host keeps nothing but the lost data of a
+line it owned, which becomes a lost line at its restart). The copies are
+written from the hosts' side and share no code with the filter's outcome.
+
+.. list-table:: Filter model properties
+   :header-rows: 1
+
+   * - Property
+     - Kind
+   * - the plan (snoop per host, owner whose answer carries data, poison
+       write, writeback landing) equals the sequential filter's
+     - assertion at F3
+   * - the set and the victim buffer as written equal the sequential
+       filter's, the victim order and each victim's maker included
+     - assertion at F3
+   * - the owner of the line is named whenever the request needs its line,
+       every other copy is invalidated by RDO, WR, WRM and evictions, no
+       request snoops its own host, and an answer with data is expected
+       only from the owner
+     - assertions at F3, against the host copies
+   * - a read or eviction of a lost line writes poison first, and poison is
+       written only over a lost line
+     - assertions at F3, against the host copies
+   * - a writeback lands exactly when its host owns the line
+     - assertion at F3, against the host copies
+   * - a line is at most once in the set and the buffer, an owned line has
+       one holder, a set way has a holder, a poisoned line has none, the
+       victim order holds every victim once, and no slot is full and
+       reserved at once
+     - assertions after every change of the stored filter
+   * - every copy is listed in the filter, every listed holder of a live host
+       holds a copy, the filter's owner owns the line, an owned line is
+       owned in the filter or poisoned after its owner's walk, a lost line
+       is poisoned, and a poisoned line is lost or owned by a failed host
+     - assertions after every change of the stored filter
+   * - a host's victim goes into a free slot of its own, evictions leave in
+       victim order, and every reservation belongs to an op in F2 or F3
+     - assertions and invariant
+   * - a host is held only while all its slots hold its own victims or
+       reservations, or walk victims
+     - invariant
+   * - a release completes with no line of the extent in the filter, and
+       coherent commits resume after a capture or replay start with an
+       empty set and the pointer at way 0
+     - assertions
+   * - from every reachable state, a state with an empty pipeline, an empty
+       victim buffer and no walk, release or capture in progress can be
+       reached (every victim is evicted, every walk finishes, no deadlock)
+     - liveness, with stuttering deadlock detection
+
+Cover properties make the passing cases reach a request in F2 to the line
+whose victim insert or eviction is in F3 and a host held by its slots
+(cases with more lines than ways), a walk paused for a slot (walk cases)
+and a walk step that finds a second line in its set (capture and fatal
+cases with two ways). Each cover holds trivially in a case that cannot
+reach it, and a cover that is not reached is an error of the run.
+
+.. list-table:: Filter model options
+   :header-rows: 1
+
+   * - Constant
+     - Default
+     - Meaning
+   * - ``HOSTS``, ``LINES``, ``WAYS``, ``SLOTS``
+     - 2, 2, 1, 2
+     - hosts, lines of the one set, ways, and victim-buffer slots per host
+   * - ``WALK``
+     - 0
+     - 1 adds extent releases, 2 one host failure, 3 capture or replay
+       starts
+   * - ``SET_FORWARD_F3``
+     - 1
+     - 0 removes the forwarding of the set word of the op in F3
+   * - ``SET_FORWARD_WRITE``
+     - 1
+     - 0 removes the forwarding of the set word written in the F1 cycle, so
+       F2 uses the RAM's old data
+   * - ``BUFFER_INSERT_F3``
+     - 1
+     - 0 removes the hit on the slot that the op in F3 inserts (DR27, n+1)
+   * - ``BUFFER_INSERT_WRITE``
+     - 1
+     - 0 removes the hit on the slot inserted in the F1 cycle (DR27, n+2)
+   * - ``BUFFER_FREE_F3``
+     - 1
+     - 0 keeps a hit on the slot that an eviction in F3 frees (DR27,
+       eviction then request)
+   * - ``BUFFER_UPDATE_F3``
+     - 1
+     - 0 removes the forwarding of the holder update and the fatal clear of
+       the op in F3, into commits and evictions
+   * - ``RESERVE_AT_GRANT``
+     - 1
+     - 0 takes a slot when the victim is made in F2, and holds a host only
+       while both its slots hold victims
+   * - ``HOST_SLOTS``
+     - 1
+     - 0 makes the slots one pool, and holds every host while the pool is
+       full (DR32)
+   * - ``WALK_PAUSE``
+     - 1
+     - 0 lets a walk step go without a free slot
+   * - ``WALK_REPEAT``
+     - 1
+     - 0 moves the walk to the next set after one step
+   * - ``WALK_CLEARS_BUFFER``
+     - 1
+     - 0 leaves the victim buffer out of a fatal walk
+   * - ``POISON_BY_READER``
+     - 1
+     - 0 leaves the poison of a lost line to its eviction, so a read
+       committed before it does not write it
+
+The one-way case has two hosts and two lines, the smallest size at which a
+miss makes a victim and two hosts' requests collide on it. The two-way
+cases have one host and three lines. With two hosts, three lines and two
+ways, and only RDS, RDO and EVC offered, the model had not finished after
+four minutes on one thread, with 450,000 states explored and 212,000 still
+queued. The free-way choice, the pointer and the walk's second step in a
+set are therefore checked with one host, and snoops between hosts only
+with one way. The walk cases have one slot per host, the smallest buffer
+that a walk can fill. With two slots per host and two lines a walk never
+pauses, and the release case took 195 seconds. WR and WRM act alike in the filter except on a
+poisoned line, so the fatal cases offer WRM and the others WR. A host fails
+once in a run, with its queues empty, so that its last commits are those in
+the pipeline. The two-host fatal case took 209 seconds before these two cuts.
+
+The model leaves out the arbiter's choice among requesters (any enabled op
+may enter in any cycle, which admits every priority between eviction
+commits, walk steps and host commits), the tracker, the hazard unit, the
+snoops and their answers, the owner slots, log records and sequence
+numbers, the set index and its compares (one set), the clear of the array
+after reset (the model starts empty), a failure with requests still queued
+and a port that stays down after its walk, two walks at once, and extents
+of more than one line. The hold sees the slots at the start of the cycle,
+so a slot released in F3 can be reserved in the next cycle. A registered
+hold one cycle later only removes grants.
+
+Findings of the filter model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With every fix in place no case finds an error. Removing a fix gives the
+following results, each written out as a directed test in
+`Filter counterexamples as directed tests`_.
+
+* Without the forwarding of the set word from F3, or from the write of the
+  F1 cycle, a commit one or two cycles behind a commit of the same set
+  writes back the old word and erases the line the first one placed. An RD
+  that changes nothing is enough.
+* Without the victim-buffer insert forwarding from F3 or from the write of
+  the F1 cycle (DR27), a request one or two cycles behind the miss that
+  made its line a victim finds the line nowhere. A WR then sends no
+  SNP_INV, and the old holder keeps a copy after the write.
+* Without the free forwarding (DR27), a request one cycle behind the
+  eviction of its line still sees the victim. A WR snoops the holder a
+  second time, and an RDO writes its ownership into the freed slot, where
+  it is lost.
+* Without the holder-update forwarding, a request one cycle behind a WR
+  that emptied a victim writes the old holders back.
+* With the slot taken when the victim is made instead of at the grant
+  (DR32), a host's third miss in three cycles finds both its slots taken,
+  because the hold saw only victims already made.
+* With one pool of slots (DR32), one host's victims and reservations fill
+  the pool, and the other host is held with only one slot of its own in
+  use.
+* A walk step without a free slot makes a victim that has no slot.
+* A walk that takes one line of a set and moves on leaves the set's other
+  lines, so a capture would start with lines in the filter.
+* A fatal walk that clears the set but not the victim buffer leaves the
+  failed host as a holder of a victim, so the restarted port is named for a
+  line it does not hold, and a line it owned would not be poisoned.
+* When the poison of a lost line is left to its eviction, a read committed
+  between the walk and the eviction reads stale memory without poison. The
+  first commit that reads a poisoned victim must write the poison.
+
+The model also settles these points, which the section Coherent sharing of
+the Edgerton-PMC architecture leaves open or states otherwise:
+
+* A walk of one set per cycle cannot be kept. A set can hold
+  several lines for the walk, the victim buffer takes one victim per
+  lookup, and whether the walk must read a set again is known only in F2.
+  The walk therefore takes at least two cycles per set and one more step
+  for each further victim in a set, and pauses while it has no free slot.
+* Only RDS and RDO reserve a slot and are held on the slots. Holding WB and
+  EVC would delay the commits that empty lines.
+* A reservation is released at F3, so a slot reserved by the grant in F1
+  in cycle n can be reserved again from cycle n+3. One host alone therefore
+  gets at most two RDS or RDO commits in three cycles on a channel, even
+  when every one hits, and at most one every other cycle when the slot is
+  judged at the arbiter's pick, one cycle before F1. The channel still
+  commits one line per cycle when other hosts fill the gaps, but one host
+  on the small build's one channel stays below its port ceiling of about
+  0.9 lines per cycle. Releasing an unused reservation at the end of F2,
+  where the victim is known, shortens the slot's hold by one cycle. A
+  variant of the model that does so passes the one-way, two-way, release
+  and fatal cases. The model releases at F3, as the architecture states.
+* A release walk may take any host's free slot, so it can hold a host
+  whose slots hold its victims until they are evicted. A fatal walk takes
+  only the failed host's own slots.
+
+The figures below are from one run of ``model/run_models.sh`` with
+``MODEL_ONLY='^filter'``, ``MODEL_JOBS=2`` and ``MODEL_THREADS=1``, with
+Rumur 2025.02.02 on a machine of eight cores shared with other jobs, at a
+load average of about 6. The filter cases took 1,355 seconds, most of it
+compiling the generated C. The time is the verifier's own and varies with
+the load. At a load average of about 30 the one-way case took about twice
+as long.
+
+.. list-table:: Filter model runs
+   :header-rows: 1
+
+   * - Case
+     - Options
+     - Result
+     - States
+     - Time (s)
+   * - ``filter_one_way``
+     - design
+     - no error
+     - 80,636
+     - 110
+   * - ``filter_two_ways``
+     - ``HOSTS=1 LINES=3 WAYS=2``
+     - no error
+     - 58,510
+     - 56
+   * - ``filter_release``
+     - ``WALK=1 SLOTS=1``
+     - no error
+     - 83,628
+     - 75
+   * - ``filter_release_two_ways``
+     - ``WALK=1 HOSTS=1 LINES=3 WAYS=2 SLOTS=1``
+     - no error
+     - 65,990
+     - 42
+   * - ``filter_fatal``
+     - ``WALK=2 SLOTS=1``
+     - no error
+     - 109,515
+     - 82
+   * - ``filter_fatal_two_ways``
+     - ``WALK=2 HOSTS=1 LINES=3 WAYS=2 SLOTS=1``
+     - no error
+     - 54,350
+     - 26
+   * - ``filter_capture``
+     - ``WALK=3 WAYS=2 SLOTS=1``
+     - no error
+     - 44,097
+     - 25
+   * - ``filter_capture_two_ways``
+     - ``WALK=3 HOSTS=1 LINES=3 WAYS=2 SLOTS=1``
+     - no error
+     - 36,013
+     - 16
+   * - ``filter_no_set_forward_f3``
+     - ``SET_FORWARD_F3=0``
+     - state differs from the reference (FL-1)
+     - 1,874
+     - 0
+   * - ``filter_no_set_forward_write``
+     - ``SET_FORWARD_WRITE=0``
+     - state differs from the reference (FL-2)
+     - 12,870
+     - 1
+   * - ``filter_dr27_insert_n1``
+     - ``BUFFER_INSERT_F3=0``
+     - copy left after an exclusive commit (FL-3)
+     - 10,128
+     - 1
+   * - ``filter_dr27_insert_n2``
+     - ``BUFFER_INSERT_WRITE=0``
+     - copy left after an exclusive commit (FL-4)
+     - 40,537
+     - 6
+   * - ``filter_dr27_free``
+     - ``BUFFER_FREE_F3=0``
+     - plan differs from the reference (FL-5)
+     - 91,289
+     - 43
+   * - ``filter_no_update_forward``
+     - ``BUFFER_UPDATE_F3=0``
+     - state differs from the reference (FL-6)
+     - 49,169
+     - 7
+   * - ``filter_reserve_at_victim``
+     - ``RESERVE_AT_GRANT=0 LINES=3 SLOTS=1``
+     - victim buffer slot overflow (FL-7)
+     - 1,806
+     - 0
+   * - ``filter_shared_slots``
+     - ``HOST_SLOTS=0 LINES=3``
+     - host held while its own slot is free (FL-8)
+     - 105,895
+     - 11
+   * - ``filter_walk_no_pause``
+     - ``WALK_PAUSE=0 WALK=1 SLOTS=1``
+     - victim buffer slot overflow (FL-9)
+     - 29,751
+     - 7
+   * - ``filter_walk_once``
+     - ``WALK_REPEAT=0 WALK=3 WAYS=2 SLOTS=1``
+     - hosts start with lines in the filter (FL-10)
+     - 43,784
+     - 12
+   * - ``filter_walk_keeps_buffer``
+     - ``WALK_CLEARS_BUFFER=0 WALK=2 SLOTS=1``
+     - filter names a holder that holds nothing (FL-11)
+     - 36,396
+     - 7
+   * - ``filter_poison_at_eviction``
+     - ``POISON_BY_READER=0 WALK=2 SLOTS=1``
+     - lost line read without poison (FL-12)
+     - 75,396
+     - 17
+
+Decisions taken in the filter model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The following rules are not stated elsewhere in this specification and were
+fixed to write the model. The RTL must follow them or the model must be
+changed with it.
+
+* F2 forwards from two ops, the one in F3 and the one that left F3 in the
+  op's F1 cycle, whose write met the op's RAM read. It takes the whole set
+  word from the younger of the two that wrote the op's set. It reads the
+  victim-buffer slot that hit in F1 from the buffer in F2, not from a copy
+  made in F1, so a holder update or free of the older op is seen there, and
+  it compares its line with the lines of the two ops' inserts.
+* A new line takes the lowest-numbered free way. In a full set it takes the
+  way that the pointer names, whose line becomes a victim. The pointer
+  moves to the next way whenever a line is placed in the way it names, and
+  a hit leaves it where it is. It is part of the set word, so it is read,
+  forwarded and written with the ways.
+* A commit that hits a line in the victim buffer applies its outcome there,
+  and the line stays in the buffer until its eviction commit, even without
+  holders. An eviction of a line without holders sends no snoop and writes
+  nothing, unless the line is poisoned.
+* An eviction commit takes the holders that the commits ahead of it leave,
+  and removes the line at its F3. A commit behind it finds the line absent
+  and places it in the set again without snoops. The hazard unit orders the
+  two, eviction first, so the eviction's snoops and writeback come before
+  the new commit's access.
+* A reservation takes the lowest-numbered free slot of the host's own two
+  at the grant, and is released at F3 unless the op placed a victim there.
+  The arbiter holds a host's RDS and RDO heads while neither of its slots
+  is free, counting the grant of the previous cycle.
+* Victims leave in the order they were made. The eviction requester offers
+  the oldest victim not already taken, and the slot stays full until that
+  eviction's F3.
+* The walk and coherent commits share the lookup slot. An eviction commit
+  goes first, then a walk step that may go, then coherent commits. A walk
+  step that finds nothing to do in a set still takes its cycle. While the
+  walk runs, coherent commits get at least every second cycle.
+* The walk cannot miss a line that a commit moves, because its victims,
+  clears and counts are formed in F2 on the forwarded set. A line that a
+  commit takes out of the set is a victim already, and no commit can bring
+  a qualifying line into a set the walk has passed. Releasing extents take
+  only WB and EVC, a failed host's commits never make it a holder, and
+  coherent commits are held during a capture or replay start.
+* Until its walk starts, the filter does not know that a host has failed.
+  Plans name it as usual, and the tracker applies the rules for a failed
+  host. A line it owned is then written with poison instead of its data.
+* A commit that reads a poisoned victim (RDS, RD, RDO, WRM) writes the
+  poison before its own access and clears the mark. A WR clears it without
+  writing it.
+* The filter array must be cleared after reset, every way invalid and every
+  pointer at way 0, before the first coherent commit, because RAM contents
+  are not reset.
+
+Filter counterexamples as directed tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These tests are for the filter unit's own testbench, which drives the
+registered grant and the walk start directly and grants an eviction only
+where a test says so. A commit at cycle n means that its grant is in F1 in
+cycle n, and its plan reaches the tracker in cycle n+2. Hosts A and B are
+any two hosts, and X, Y and Z are channel lines of one set. The model's set
+has one way. Where a test needs a full set whose pointer names X's way, the
+bench first places X by B's RDS in an empty set and then fills the other
+ways with A's RDS of lines that the test does not use, so that the pointer
+has come round to X's way. Each test ends with the evictions of every
+victim, whose plans must name exactly the holders, owner and poison the
+test expects, and is run a second time with a commit of another set in
+every idle cycle, which must not change any plan.
+
+FL-1, a commit one cycle behind a commit of its set (set forwarding from F3)
+   The set starts empty. B's RDS of X at cycle 1 places X, and A's RD of X
+   at cycle 2 must leave X shared by B, so that A's RDO of X at cycle 6
+   sends SNP_INV to B. Without the forwarding the RD writes back the set as
+   read in cycle 2, without X.
+
+FL-2, a commit two cycles behind a commit of its set (RAM old data)
+   As FL-1, with no grant at cycle 2 and A's RD of X at cycle 3, whose read
+   meets the write of B's RDS.
+
+FL-3, a request to a victim one cycle behind the miss that made it (DR27)
+   The set is full and its pointer names X's way, with X shared by B. A's
+   RDS of Y at cycle 1 makes X a victim in one of A's slots, and A's WR of X
+   at cycle 2 must send SNP_INV to B and leave X in the victim buffer
+   without holders. Without the forwarding the WR finds X nowhere and sends
+   no snoop. Run again with X owned by B and an RDS of X by A at cycle 2,
+   whose plan must send SNP_DATA to B and name B as owner. The model's trace
+   also has B's RDS of X one cycle before A's miss, at cycle 0.
+
+FL-4, a request to a victim two cycles behind the miss that made it (DR27)
+   As FL-3, with no grant at cycle 2 and the WR at cycle 3.
+
+FL-5, a request one cycle behind the eviction of its line (DR27)
+   As FL-3 up to cycle 1, then the eviction of X at cycle 4, the first cycle
+   in which X can be taken, and A's WR of X at cycle 5. The WR must send no
+   snoop, because the eviction invalidated B. Run again with A's RDO of X at
+   cycle 5, which must place X in the set owned by A, so that B's RDS of X
+   at cycle 9 sends SNP_DATA to A. Without the forwarding the RDO writes
+   into the freed slot and A's ownership is lost.
+
+FL-6, a request one cycle behind a holder update of a victim
+   As FL-3, followed by A's RD of X at cycle 3. The eviction of X must then
+   send no snoop. Without the forwarding the RD writes B back as a holder.
+
+FL-7, three misses of one host in three cycles (slot reserved at grant, DR32)
+   The set is full of lines that B does not use. B's RDS of three lines of
+   the set that are not in it come at cycles 1, 2 and 3. The first two must
+   each make a victim in one of B's slots, and the third must be held until
+   the bench has granted one of those evictions and it has left F3. No slot
+   of A may take B's victims. In the model's trace, with one slot per host
+   and one way, B's RDS of X, Y and Z come at cycles 1, 2 and 3, and the
+   third victim finds B's slot taken by the second.
+
+FL-8, one host's misses beside another host's hits (per-host slots, DR32)
+   A sends an RDS of a new line of the full set in every cycle in which it
+   is not held, and the bench grants no eviction, so A's two slots fill and
+   A is held. B sends RDS of a line in the set and of a line in the victim
+   buffer all the while. B must be granted whenever one of its slots is
+   free, which is two grants in every three cycles, and its plans must be
+   the same as with A idle. The model's trace, with one pool of slots, is
+   B's RDS of X at cycle 1, A's RDS of Y and Z at cycles 2 and 3, A's RDS of
+   X at cycle 4 and B's RDS of Y at cycle 5, after which B is held with one
+   slot of its own in use.
+
+FL-9, a walk step with no free slot (walk pause)
+   Every slot holds a victim, and the bench grants no eviction. A release
+   walk of an extent whose line Y is in the set must take no step. When the
+   bench then grants one eviction, the walk must take Y into the freed slot
+   and finish. In the model's trace, with one slot per host, B's RDS of X at
+   cycle 1 and A's RDS of Y at cycle 2 make X a victim in A's slot, B's RDS
+   of X at cycle 4 reserves B's slot, and the release of Y's extent starts
+   after cycle 4.
+
+FL-10, a set with two lines for the walk (walk reads a set again)
+   B's RDS of X at cycle 1 and A's RDS of Y at cycle 3 place two lines in a
+   set, and a capture starts after cycle 3. The walk must make both X and Y
+   victims, the bench grants both evictions, and the walk may report done
+   only with every way of the set invalid and its pointer at way 0. Run
+   again with every way of the set full.
+
+FL-11, a failed host holding a victim (walk clears the buffer, DR30)
+   The set is full and its pointer names X's way, with X shared by B. A's
+   RDS of Y at cycle 1 makes X a victim with holder B. B fails after cycle
+   1, and its walk's first step is at cycle 2. After B's port restarts, the
+   eviction of X must send no snoop. Run again with X owned by B, when the
+   eviction must write poison and snoop nobody.
+
+FL-12, a read of a lost line before its poison eviction
+   B's RDO of X at cycle 1 places X. B fails after cycle 3, and its walk's
+   step at cycle 4 makes X a poisoned victim. A's RD of X at cycle 5 must
+   write poison to X before its read, so that A's data carries poison, and
+   the eviction of X must then write nothing. Without the rule the read
+   returns stale memory. Run again with A's RDS, RDO and WRM of X in place
+   of the RD.
