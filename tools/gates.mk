@@ -10,11 +10,12 @@ GATES_SIM = poppy sim -nospecify --timescale 1ps/1ps $(GATES_NETLIST) $(GATES_CE
 
 # The smoke test takes the testbench list without the RTL, which the netlist replaces. The
 # runner fills {seed}, {params} and {plusargs} as for the RTL runs.
-GATES_SMOKE_TEMPLATE = $(GATES_SIM) -f dv/gate/smoke.f -f $(GATES_DIR)/tb.f $(TB_C_SOURCES) --top tb_edg --seed {seed} {params} {plusargs}
+GATES_SMOKE_TEMPLATE = $(GATES_SIM) -f dv/gate/smoke.f -f $(GATES_DIR)/tb.f $(call sim_model_load,$(SIM_MODEL)) --top tb_edg --seed {seed} {params} {plusargs}
 GATES_RESET_COMMAND = $(GATES_SIM) -f dv/gate/reset.f --top tb_gate_reset --seed 1 $(foreach parameter,$(SMALL_PARAMS),-G$(parameter))
 
 # the netlist goes to its own folder, apart from the one of make synth
 pnr-gates: SYNTH_DIR = $(GATES_DIR)
+pnr-gates: $(SIM_MODEL_LIB)
 
 define GATES_RECIPE
 @if [ -z "$${FLOW_HOME:-}" ] || [ ! -d "$(GATES_CELL_DIR)" ]; then \
@@ -33,7 +34,7 @@ if ! grep -qx -- '-f rtl/edg.f' dv/tb/tb.f; then \
 fi; \
 grep -vx -- '-f rtl/edg.f' dv/tb/tb.f > $(GATES_DIR)/tb.f; \
 step=$$(date +%s); \
-python3 dv/run_tests.py --list dv/tests/list.txt --known dv/tests/known_failures.txt \
+python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
   --out $(GATES_DIR)/smoke --jobs 1 --timeout $(GATES_TIMEOUT) --only '^smoke_all_ops$$' \
   --template='$(GATES_SMOKE_TEMPLATE)' --param-format='$(SIM_PARAM_FORMAT)' \
   --build small '$(SMALL_PARAMS)' --select-builds small > $(GATES_DIR)/smoke.txt 2>&1 \
