@@ -10,6 +10,9 @@ FORMAL_PARAMS := NUM_HOSTS=2 NUM_CHANNELS=2 TRACKERS=4 LOG_RECORDS=512
 BUILDS := large small
 
 TB_C_SOURCES := $(wildcard dv/model/*.c)
+TEST_LIST := dv/tests/list.txt
+OTHER_BUILD_LIST := dv/tests/other_build.txt
+KNOWN_FAILURES := dv/tests/known_failures.txt
 # unit benches: name, top module, file lists
 UNIT_BENCHES := \
   hazard:tb_edg_hazard:rtl/edg.f,rtl/checkers.f,dv/unit/hazard/tb.f \
@@ -32,11 +35,45 @@ include tools/pnr.mk
 include tools/gates.mk
 
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model mutants coverage coverage-build formal synth pnr pnr-units pnr-gates clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top test-other-build model mutants \
+  coverage coverage-build coverage-runs formal synth pnr pnr-units pnr-gates clean
 
 all: ci
 
-ci: lint test elab mutants coverage formal
+# CI runs its checks side by side under one make of JOBS job slots, which the runners of the
+# tests, proofs and mutants share through make's job server. The steps are listed longest first,
+# so that the tag proof's host tasks and the coverage builds start at once, beside the rest.
+CI_DIR := $(BUILD_DIR)/ci
+CI_STEPS := formal coverage-testbench-large coverage-testbench-small test-top mutants coverage-runs \
+  test-unit lint elab
+
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(CI_STEPS:%=ci-step-%) || status=1; \
+	total=0; \
+	for step in $(CI_STEPS); do \
+	  if [ -s $(CI_DIR)/$$step.time ] && read -r result wall processor < $(CI_DIR)/$$step.time; then \
+	    printf 'ci: %-26s %-7s %6d s, %6d s of processor time\n' $$step $$result $$wall $$processor; \
+	    total=$$((total + processor)); \
+	  else \
+	    printf 'ci: %-26s not run\n' $$step; status=1; \
+	  fi; \
+	done; \
+	echo "ci: $$(( $$(date +%s) - start )) s on $(JOBS) jobs, $$total s of processor time"; \
+	exit $$status
+
+# one step of CI with its wall and processor time
+ci-step-%:
+	@TIMEFORMAT="%0R %0U %0S"; status=0; \
+	{ time $(MAKE) --no-print-directory $* 2>&1; } 2> $(CI_DIR)/$*.seconds || status=$$?; \
+	read -r wall user system < $(CI_DIR)/$*.seconds; \
+	result=passed; [ $$status -eq 0 ] || result=FAILED; \
+	echo "$$result $$wall $$((user + system))" > $(CI_DIR)/$*.time; \
+	exit $$status
+
+ci-step-coverage-runs: ci-step-coverage-testbench-large ci-step-coverage-testbench-small
 
 lint: lint-verilator lint-slang
 
@@ -71,15 +108,19 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	@mkdir -p $(BUILD_DIR)/unit
+	@mkdir -p $(BUILD_DIR)/unit $(SIM_CACHE_DIR)
 	@fail=0; pass=0; \
 	for entry in $(UNIT_BENCHES); do \
 	  IFS=: read -r bench top lists <<< "$$entry"; \
 	  if [ -n "$(UNIT)" ] && [ "$$bench" != "$(UNIT)" ]; then continue; fi; \
-	  log=$(BUILD_DIR)/unit/$$bench.log; \
-	  sources=$$(ls dv/unit/$${bench%_macros}/*.c 2>/dev/null || true); \
+	  log=$(BUILD_DIR)/unit/$$bench.log; rm -f $$log; \
+	  sources=$$(ls dv/unit/$${bench%_macros}/*.c 2>/dev/null || true); model=""; \
+	  if [ -n "$$sources" ]; then \
+	    library=$(BUILD_DIR)/unit/$$bench-model; model="$(call sim_model_load,$$library)"; \
+	    $(call sim_model_build,$$library,$$sources) > $$log 2>&1 || { echo "unit $$bench: model not built (see $$log)"; fail=$$((fail+1)); continue; }; \
+	  fi; \
 	  lists=$$(sed 's/^/$(SIM_FILE_LIST_FLAG) /; s/,/ $(SIM_FILE_LIST_FLAG) /g' <<< "$$lists"); \
-	  if $(call sim_run,$$lists,$$sources,$$top,1,+SEED=1) > $$log 2>&1; then \
+	  if $(call sim_run,$$lists,$$model,$$top,1,+SEED=1) >> $$log 2>&1; then \
 	    echo "unit $$bench: PASSED"; pass=$$((pass+1)); \
 	  else \
 	    echo "unit $$bench: FAILED (see $$log)"; tail -20 $$log; fail=$$((fail+1)); \
@@ -88,10 +129,18 @@ test-unit:
 	echo "unit benches: $$pass passed, $$fail failed"; \
 	[ $$pass -gt 0 ] && [ $$fail -eq 0 ]
 
-test-top:
-	@mkdir -p $(BUILD_DIR)/top
-	python3 dv/run_tests.py --list dv/tests/list.txt --known dv/tests/known_failures.txt \
+test-top: $(SIM_MODEL_LIB)
+	@mkdir -p $(BUILD_DIR)/top $(SIM_CACHE_DIR)
+	python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
 	  --out $(BUILD_DIR)/top --jobs $(JOBS) --only '$(ONLY)' \
+	  --template='$(SIM_TEST_TEMPLATE)' --param-format='$(SIM_PARAM_FORMAT)' \
+	  --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)'
+
+# the runs that CI leaves out, because the other build checks the same (see the test plan)
+test-other-build: $(SIM_MODEL_LIB)
+	@mkdir -p $(BUILD_DIR)/other-build $(SIM_CACHE_DIR)
+	python3 dv/run_tests.py --list $(OTHER_BUILD_LIST) --known $(KNOWN_FAILURES) \
+	  --out $(BUILD_DIR)/other-build --jobs $(JOBS) --only '$(ONLY)' \
 	  --template='$(SIM_TEST_TEMPLATE)' --param-format='$(SIM_PARAM_FORMAT)' \
 	  --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)'
 
@@ -104,7 +153,7 @@ synth:
 
 # SymbiYosys proofs at the formal build's sizes
 formal:
-	python3 dv/formal/run_formal.py --out $(BUILD_DIR)/formal --jobs $(JOBS)
+	python3 dv/formal/run_formal.py --out $(BUILD_DIR)/formal --jobs $(JOBS) --timeout 1800
 
 # layout of the small build unit by unit, then the gate-level checks, outside CI
 pnr: pnr-units pnr-gates
@@ -116,7 +165,7 @@ pnr-gates:
 	$(GATES_RECIPE)
 
 mutants:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --work $(BUILD_DIR)/mutants
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -143,7 +192,7 @@ coverage-build:
 coverage-testbench-%:
 	@params="$(LARGE_PARAMS)"; [ $* = small ] && params="$(SMALL_PARAMS)"; \
 	[ $* = large ] || [ $* = small ] || { echo "coverage: no build named $*"; exit 1; }; \
-	log=$(COVERAGE_DIR)/$*.build.log; times=$(COVERAGE_DIR)/$*.build.seconds; rm -f $$times; \
+	mkdir -p $(COVERAGE_DIR); log=$(COVERAGE_DIR)/$*.build.log; times=$(COVERAGE_DIR)/$*.build.seconds; rm -f $$times; \
 	echo "coverage: building the $* testbench"; \
 	TIMEFORMAT="%0R %0U %0S"; \
 	{ time { verilator $(VERILATOR_COVERAGE_FLAGS) --top-module tb_edg -f dv/tb/tb.f -f rtl/checkers.f \
@@ -156,14 +205,16 @@ coverage-testbench-%:
 	echo "$$wall $$((user + system))" > $$times; \
 	echo "coverage: $* testbench built in $$wall s, $$((user + system)) s of processor time"
 
-# The longest runs start first, so that none of them is left running alone at the end. A failed
-# run still leaves the report, and fails the target after it.
+# A failed run still leaves the report, and fails the target after it. The runs take both test
+# lists, so that coverage is counted over every run whether CI runs it in the simulator or not.
 coverage: coverage-build
+	@$(MAKE) --no-print-directory coverage-runs
+
+coverage-runs:
 	@rm -rf $(COVERAGE_DIR)/runs
 	@mkdir -p $(COVERAGE_DIR)/runs
-	@sort -k4,4nr dv/tests/list.txt > $(COVERAGE_DIR)/list.txt
 	@status=0; start=$$(date +%s); \
-	python3 dv/run_tests.py --list $(COVERAGE_DIR)/list.txt --known dv/tests/known_failures.txt \
+	python3 dv/run_tests.py --list $(TEST_LIST) --list $(OTHER_BUILD_LIST) --known $(KNOWN_FAILURES) \
 	  --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --only '$(ONLY)' \
 	  --template='$(COVERAGE_DIR)/{build}/tb {plusargs} +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/runs/{name}.{build}.{seed}.dat' \
 	  --param-format='' --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)' \

@@ -7,7 +7,9 @@ AXI4 memory model per channel and an APB driver, and checks every memory
 command and every response against the C reference model. Every run starts
 from a random state of the design with the bound checkers compiled in. The
 runs are listed in ``dv/tests/list.txt`` with their build, seed and cycle
-limit, and ``make test`` runs them after the unit benches.
+limit, and ``make test`` runs them after the unit benches, in CI among them.
+Where one build checks the same as the other, the second build's run is kept
+in ``dv/tests/other_build.txt`` instead, outside CI (see Runs outside CI).
 
 Top-level tests
 ===============
@@ -482,6 +484,34 @@ listed.
        entries are free, as the Trackers section of the specification allows, and the
        ceiling leaves this out.
 
+Runs outside CI
+---------------
+
+CI runs a test on both builds wherever the builds differ in what it checks, and
+always where its check depends on the number of hosts, channels, trackers or log
+records. Where they do not differ, CI runs the test on one build, and the other
+build's run is kept with its seed and cycle limit in ``dv/tests/other_build.txt``,
+which ``make test-other-build`` runs. Coverage counts these runs as well. The target
+measurements run in CI on the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 7 63
+
+   * - Test
+     - Build
+     - Seed
+     - Reason
+   * - extent_refusal_order
+     - large
+     - 24
+     - The commands, and the requests that check that no refused command changed a
+       map, name hosts 0 and 1 and lines of channel 0 only, which the small build has
+       as well, and the other hosts of the large build stay idle. The order in which
+       the extent table refuses a command does not depend on the number of hosts,
+       channels, trackers or log records, so the run of the small build in CI checks
+       the same.
+
 Unit benches
 ============
 
@@ -702,12 +732,12 @@ Coverage
 
 ``make coverage`` builds the top-level testbench in Verilator with line, branch
 and user coverage, once for the large build and once for the small build, and
-runs every run of ``dv/tests/list.txt`` on the build it names. Each run starts
-from a random state with the bound checkers and their assertions compiled in,
-as under ``make test``. A failed run fails the target unless it is listed in
-``dv/tests/known_failures.txt``, and the report is written all the same. The
-coverage data of all runs of both builds is merged, and every hit count is
-read from the merged data. Verilator returns 0 from ``get_coverage()`` and
+runs every run of ``dv/tests/list.txt`` and ``dv/tests/other_build.txt`` on the
+build it names. Each run starts from a random state with the bound checkers and
+their assertions compiled in, as under ``make test``. A failed run fails the
+target unless it is listed in ``dv/tests/known_failures.txt``, and the report is
+written all the same. The coverage data of all runs of both builds is merged,
+and every hit count is read from the merged data. Verilator returns 0 from ``get_coverage()`` and
 ignores ``binsof``, so neither is used, and the covergroups use plain crosses
 only. The report is written to ``coverage/report.txt`` in the build folder.
 

@@ -1,13 +1,150 @@
 #!/usr/bin/env python3
-"""Runs the top-level test list in parallel and summarises the results."""
+"""Runs the top-level test lists in parallel and summarises the results."""
 
 import argparse
-import concurrent.futures
+import functools
+import os
 import pathlib
+import queue
 import re
+import select
+import signal
 import subprocess
 import sys
+import threading
 import time
+
+
+class JobSlots:
+    """JOBS slots for runs, or the slots of make's job server when make passes one down.
+
+    The runner holds one slot of make's of its own, as every job of make does, and takes a token
+    from the server for each further run, so that checks started side by side share one pool.
+    """
+
+    def __init__(self, jobs):
+        self.free = threading.Semaphore(max(1, jobs))
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.reader = None
+        self.writer = None
+        auth = re.findall(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if auth:
+            try:
+                self.reader = os.open(auth[-1], os.O_RDONLY | os.O_NONBLOCK)
+                self.writer = os.open(auth[-1], os.O_WRONLY)
+            except OSError:
+                self.reader = self.writer = None
+
+    def shared(self):
+        return self.reader is not None
+
+    def acquire(self):
+        if self.reader is None:
+            self.free.acquire()
+            return None
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return b""
+            ready, _, _ = select.select([self.reader], [], [], 0.2)
+            if not ready:
+                continue
+            try:
+                token = os.read(self.reader, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token is None:
+            self.free.release()
+        elif token:
+            os.write(self.writer, token)
+        else:
+            with self.lock:
+                self.own_free = True
+
+
+def run_in_order(calls, slots):
+    """Starts the calls in their order, each once a slot is free, and yields their results as they end.
+
+    A call that raises yields its exception.
+    """
+    done = queue.Queue()
+
+    def work(call, token):
+        try:
+            result = call()
+        except Exception as error:
+            result = error
+        finally:
+            slots.release(token)
+        done.put(result)
+
+    def dispatch():
+        for call in calls:
+            token = slots.acquire()
+            threading.Thread(target=work, args=(call, token), daemon=True).start()
+
+    threading.Thread(target=dispatch, daemon=True).start()
+    for _ in calls:
+        yield done.get()
+
+
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
+
+
+def stop_running():
+    with RUNNING_LOCK:
+        for pid in list(RUNNING):
+            try:
+                os.killpg(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+
+def execute(command, log, timeout, cwd=None, env=None):
+    """Runs one shell command with its output appended to log.
+
+    Returns the exit status (None on the time limit), the wall seconds and the processor seconds
+    of the command and every process under it.
+    """
+    timed_out = threading.Event()
+
+    def expire(pid):
+        timed_out.set()
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    start = time.monotonic()
+    with open(log, "a") as out:
+        process = subprocess.Popen(command, shell=True, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, cwd=cwd, env=env,
+                                   start_new_session=True)
+    with RUNNING_LOCK:
+        RUNNING.add(process.pid)
+    timer = threading.Timer(timeout, expire, (process.pid,))
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+        with RUNNING_LOCK:
+            RUNNING.discard(process.pid)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    elapsed = time.monotonic() - start
+    processor = usage.ru_utime + usage.ru_stime
+    if timed_out.is_set():
+        with open(log, "a") as out:
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
+        return None, elapsed, processor
+    return process.returncode, elapsed, processor
 
 
 def read_list(path):
@@ -40,10 +177,15 @@ def read_known(path):
     return known
 
 
+def build_size(params):
+    values = dict(item.split("=", 1) for item in params.split())
+    return int(values.get("NUM_HOSTS", 1))
+
+
 def run_one(run, args, builds):
     name, build, seed, cycles = run
     if build not in builds:
-        return run, False, f"unknown build '{build}'", [], 0.0
+        return run, False, f"unknown build '{build}'", [], 0.0, 0.0
     params = " ".join(
         args.param_format.format(name=key, value=value)
         for key, value in (item.split("=") for item in builds[build].split())
@@ -51,30 +193,24 @@ def run_one(run, args, builds):
     plusargs = f"+TEST={name} +SEED={seed} +CYCLES={cycles}"
     command = args.template.format(seed=seed, params=params, plusargs=plusargs, build=build, name=name)
     log = pathlib.Path(args.out) / f"{name}.{build}.{seed}.log"
-    start = time.monotonic()
-    try:
-        result = subprocess.run(command, shell=True, capture_output=True, text=True,
-                                timeout=args.timeout)
-        output = result.stdout + result.stderr
-        status = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
-        output += f"\nwall-clock limit of {args.timeout} s reached\n"
-        status = -1
-    elapsed = time.monotonic() - start
-    log.write_text(f"$ {command}\n{output}")
+    log.write_text(f"$ {command}\n")
+    status, elapsed, processor = execute(command, log, args.timeout)
+    output = log.read_text(errors="replace")
     passed = status == 0 and re.search(rf"^TEST {re.escape(name)} PASSED\s*$", output, re.M) is not None
     figures = re.findall(r"^FIGURE .*$", output, re.M)
-    reason = "" if passed else f"exit {status}, see {log}"
-    return run, passed, reason, figures, elapsed
+    if status is None:
+        reason = f"timed out after {args.timeout} s, see {log}"
+    else:
+        reason = "" if passed else f"exit {status}, see {log}"
+    return run, passed, reason, figures, elapsed, processor
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", required=True, action="append", help="a test list, given once or more")
     parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=4, help="runs at once, without a job server of make")
     parser.add_argument("--template", required=True)
     parser.add_argument("--param-format", required=True)
     parser.add_argument("--build", nargs=2, action="append", metavar=("NAME", "PARAMS"), required=True)
@@ -84,7 +220,7 @@ def main():
     args = parser.parse_args()
 
     builds = dict(args.build)
-    runs = [run for run in read_list(args.list) if re.search(args.only, run[0])]
+    runs = [run for path in args.list for run in read_list(path) if re.search(args.only, run[0])]
     if args.select_builds:
         selected = args.select_builds.split()
         print(f"runs of the builds {', '.join(selected)} only")
@@ -94,23 +230,36 @@ def main():
     known = read_known(args.known)
     pathlib.Path(args.out).mkdir(parents=True, exist_ok=True)
 
+    # longest first, so that no long run is left alone at the end: the cycle limit times the hosts
+    runs.sort(key=lambda run: run[3] * build_size(builds.get(run[1], "")), reverse=True)
+
+    slots = JobSlots(args.jobs)
+    start = time.monotonic()
     passed, failed, known_failed, fixed, figures = [], [], [], [], []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, run, args, builds) for run in runs]
-        for future in concurrent.futures.as_completed(futures):
-            run, ok, reason, run_figures, elapsed = future.result()
+    processor_total = {}
+    calls = [functools.partial(run_one, run, args, builds) for run in runs]
+    try:
+        for result in run_in_order(calls, slots):
+            if isinstance(result, Exception):
+                raise result
+            run, ok, reason, run_figures, elapsed, processor = result
             name, build, seed, _ = run
+            processor_total[build] = processor_total.get(build, 0.0) + processor
             label = f"{name} ({build}, seed {seed})"
+            times = f"{elapsed:.0f} s, {processor:.0f} s of processor time"
             figures += [f"{line} [{build}]" for line in run_figures]
             if ok:
-                print(f"PASSED  {label}  {elapsed:.0f} s", flush=True)
+                print(f"PASSED  {label}  {times}", flush=True)
                 (fixed if (name, build) in known else passed).append(label)
             elif (name, build) in known:
                 print(f"KNOWN   {label}  {reason}: {known[(name, build)]}", flush=True)
                 known_failed.append(label)
             else:
-                print(f"FAILED  {label}  {reason}", flush=True)
+                print(f"FAILED  {label}  {reason}  {times}", flush=True)
                 failed.append(label)
+    except KeyboardInterrupt:
+        stop_running()
+        return 130
 
     pathlib.Path(args.out, "figures.txt").write_text("".join(line + "\n" for line in figures))
     for line in sorted(figures):
@@ -119,6 +268,9 @@ def main():
         print(f"listed as a known failure but passed: {label}")
     if known_failed:
         print(f"{len(known_failed)} known failures, each in the known-issues list: " + ", ".join(sorted(known_failed)))
+    shares = ", ".join(f"{build} {seconds:.0f} s" for build, seconds in sorted(processor_total.items()))
+    print(f"{len(runs)} runs in {time.monotonic() - start:.0f} s, {sum(processor_total.values()):.0f} s of "
+          f"processor time ({shares}), {'slots of the make job server' if slots.shared() else f'{args.jobs} jobs'}")
     print(f"{len(passed) + len(fixed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 

@@ -1,18 +1,16 @@
 #!/usr/bin/env python3
 import argparse
-import os
+import functools
 import re
+import shlex
 import shutil
-import signal
-import subprocess
 import sys
-import threading
-import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import JobSlots, execute, run_in_order, stop_running  # noqa: E402
 FORMAL = ROOT / "dv" / "formal"
 COPIED = ("rtl", "include", "dv/formal")
 DEFAULT_DEPTH = 20
@@ -52,6 +50,7 @@ class Proof:
     sby: Path
     tasks: list = field(default_factory=list)
     faults: list = field(default_factory=list)
+    files: int = 0
     problem: str = ""
 
 
@@ -151,6 +150,7 @@ def discover(only):
             if not proof.sby.is_file():
                 raise ValueError(f"missing {proof.sby.name}")
             proof.tasks = parse_sby(proof.sby)
+            proof.files = len(sections(proof.sby.read_text()).get("files", []))
             faults = folder / "faults.tsv"
             if not faults.is_file():
                 raise ValueError("missing faults.tsv")
@@ -183,34 +183,15 @@ def apply_fault(source, fault):
     path.write_text(text.replace(fault.old, fault.new))
 
 
-RUNNING = set()
-RUNNING_LOCK = threading.Lock()
-
-
 def run_sby(folder, sby_name, task, timeout):
     command = ["sby", "-f", "-j", "1", sby_name]
     if task:
         command.append(task)
     log = folder / (f"{task or 'default'}.log")
-    started = time.monotonic()
-    with open(log, "w") as out:
-        process = subprocess.Popen(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        with RUNNING_LOCK:
-            RUNNING.add(process.pid)
-        try:
-            process.wait(timeout=timeout)
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            timed_out = True
-        finally:
-            with RUNNING_LOCK:
-                RUNNING.discard(process.pid)
-    seconds = time.monotonic() - started
+    log.write_text("")
+    status, seconds, _ = execute(shlex.join(command), log, timeout, cwd=folder)
     workdir = folder / (f"{Path(sby_name).stem}_{task}" if task else Path(sby_name).stem)
-    return timed_out, seconds, log, workdir
+    return status is None, seconds, log, workdir
 
 
 def read_status(log, workdir):
@@ -294,7 +275,7 @@ def report(result):
 def main():
     parser = argparse.ArgumentParser(description="SymbiYosys proofs and their planted faults")
     parser.add_argument("--out", required=True, type=Path, help="work folder")
-    parser.add_argument("--jobs", type=int, default=1, help="runs in parallel")
+    parser.add_argument("--jobs", type=int, default=1, help="runs in parallel without a job server of make")
     parser.add_argument("--only", default="", help="run one proof")
     parser.add_argument("--no-faults", action="store_true", help="skip the planted faults")
     parser.add_argument("--timeout", type=int, default=900, help="seconds for each run")
@@ -311,6 +292,10 @@ def main():
         print(f"formal: no proof found{' named ' + args.only if args.only else ''}", flush=True)
         return 1
 
+    # the largest proofs first, each proof's inductions ahead of its searches, so that the long
+    # runs start at once and none is left running alone at the end
+    proofs.sort(key=lambda proof: proof.files, reverse=True)
+    rank = {"prove": 0, "cover": 1, "bmc": 2}
     results = []
     work = []
     for proof in proofs:
@@ -323,7 +308,7 @@ def main():
             results.append(Result(proof.name, False, "-", 0.0, "no prove or bmc task"))
             report(results[-1])
             continue
-        for task in proof.tasks:
+        for task in sorted(proof.tasks, key=lambda task: rank.get(task.mode, len(rank))):
             work.append((run_task, (proof, task, out, args.timeout)))
         if args.no_faults:
             print(f"{proof.name + '/faults':<28} SKIP  {len(proof.faults)} planted faults not run "
@@ -334,26 +319,16 @@ def main():
         for fault in proof.faults:
             work.append((run_fault, (proof, searching[0], fault, out, args.timeout)))
 
-    pool = ThreadPoolExecutor(max_workers=max(1, args.jobs))
+    calls = [functools.partial(function, *arguments) for function, arguments in work]
     try:
-        pending = [pool.submit(function, *arguments) for function, arguments in work]
-        for future in as_completed(pending):
-            try:
-                result = future.result()
-            except Exception as error:  # a crash of one run is that run's failure
-                result = Result("formal", False, "-", 0.0, f"runner error: {error!r}")
+        for result in run_in_order(calls, JobSlots(args.jobs)):
+            if isinstance(result, Exception):  # a crash of one run is that run's failure
+                result = Result("formal", False, "-", 0.0, f"runner error: {result!r}")
             results.append(result)
             report(result)
     except KeyboardInterrupt:
-        with RUNNING_LOCK:
-            for pid in list(RUNNING):
-                try:
-                    os.killpg(pid, signal.SIGKILL)
-                except ProcessLookupError:
-                    pass
-        pool.shutdown(wait=False, cancel_futures=True)
+        stop_running()
         return 130
-    pool.shutdown()
 
     failed = [r for r in results if not r.passed]
     print(f"formal: {len(results) - len(failed)} as required, {len(failed)} not", flush=True)

@@ -5,12 +5,16 @@ A mutant is killed when its test fails; a run that does not build is reported as
 """
 
 import argparse
-import concurrent.futures
+import functools
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from run_tests import JobSlots, execute, run_in_order, stop_running  # noqa: E402
 
 
 # a compile or elaboration message of the simulator or of the lint tools, as opposed to a failed check
@@ -73,11 +77,18 @@ def run_one(row, args):
         return row, "line gone", ""
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    command = f"make -s {row['test']} BUILD_DIR=build JOBS=1"
-    result = subprocess.run(command, shell=True, cwd=copy, capture_output=True, text=True, timeout=args.timeout)
-    output = result.stdout + result.stderr
-    (copy / "mutant.log").write_text(output)
-    if result.returncode == 0:
+    # JOBS tells the copy's make how many runs share the cores; the copy's make stays off the job
+    # server, whose slot this runner holds for it
+    command = f"make -s {row['test']} BUILD_DIR=build JOBS={args.jobs}"
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = copy / "mutant.log"
+    log.write_text("")
+    status, _, _ = execute(command, log, args.timeout, cwd=copy, env=environment)
+    output = log.read_text(errors="replace")
+    if status is None:
+        return row, "timed out", output
+    if status == 0:
         return row, "survived", output
     logs = "".join(path.read_text(errors="replace") for path in (copy / "build").rglob("*.log"))
     if BUILD_ERROR.search(output + logs):
@@ -106,10 +117,17 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
     pathlib.Path(args.work).mkdir(parents=True, exist_ok=True)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, _ in pool.map(lambda row: run_one(row, args), rows):
+    calls = [functools.partial(run_one, row, args) for row in rows]
+    try:
+        for result in run_in_order(calls, JobSlots(args.jobs)):
+            if isinstance(result, Exception):
+                raise result
+            row, verdict, _ = result
             print(f"{row['id']}  {verdict:15s} {row['file']}:{row['line']}  {row['test']}", flush=True)
             results.append(verdict)
+    except KeyboardInterrupt:
+        stop_running()
+        return 130
     killed = results.count("killed")
     print(f"{killed} killed, {len(results) - killed} not killed, {len(accepted)} proved equivalent or waived")
     return 0 if killed == len(results) else 1
