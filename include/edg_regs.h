@@ -21,6 +21,14 @@
 #define EDG_FORMAL_TRACKERS  4u
 #define EDG_FORMAL_RECORDS   512u
 
+/* snoop filter per channel, present in every build above */
+#define EDG_LARGE_FILTER_SETS   1024u
+#define EDG_LARGE_FILTER_WAYS   8u
+#define EDG_SMALL_FILTER_SETS   256u
+#define EDG_SMALL_FILTER_WAYS   4u
+#define EDG_FORMAL_FILTER_SETS  2u
+#define EDG_FORMAL_FILTER_WAYS  2u
+
 /* message set */
 #define EDG_DATA_BITS        512u
 #define EDG_LINE_BYTES       64u
@@ -32,6 +40,9 @@
 #define EDG_HEADER_DEPTH     32u
 #define EDG_DATA_SLOTS       16u
 #define EDG_STAGING_DEPTH    4u
+#define EDG_OWNER_SLOTS      2u
+#define EDG_VICTIM_SLOTS     2u
+#define EDG_SNOOP_ID_BITS    10u
 
 /* read latency through the block, memory excluded */
 #define EDG_READ_LATENCY_CYCLES 19u
@@ -40,11 +51,26 @@
 #define EDG_OP_RD            0u
 #define EDG_OP_WR            1u
 #define EDG_OP_WRM           2u
+#define EDG_OP_RDS           3u
+#define EDG_OP_RDO           4u
+#define EDG_OP_WB            5u
+#define EDG_OP_EVC           6u
+
+/* answers to snoops, on the request lane */
+#define EDG_OP_SNP_ACK       8u
+#define EDG_OP_SNP_DATA_ACK  9u
+
+/* opcode of an eviction commit in a trace record, never at a port */
+#define EDG_RECORD_OP_EVICT  7u
 
 /* response opcodes */
 #define EDG_RSP_DATA         0u
 #define EDG_RSP_CMP          1u
 #define EDG_RSP_ERR          2u
+
+/* snoops, on the response lane */
+#define EDG_RSP_SNP_INV      4u
+#define EDG_RSP_SNP_DATA     5u
 
 /* error codes */
 #define EDG_ERR_NONE         0u
@@ -53,6 +79,7 @@
 #define EDG_ERR_TRACE        3u
 #define EDG_ERR_SLVERR       4u
 #define EDG_ERR_DECERR       5u
+#define EDG_ERR_NOT_COHERENT 6u
 
 /* fatal causes */
 #define EDG_FATAL_NONE         0u
@@ -63,6 +90,9 @@
 #define EDG_FATAL_RSP_CREDIT   5u
 #define EDG_FATAL_LINK_DOWN    6u
 #define EDG_FATAL_RSP_TIMEOUT  7u
+#define EDG_FATAL_UNEXPECTED_ANSWER  8u
+#define EDG_FATAL_ANSWER_KIND        9u
+#define EDG_FATAL_SNOOP_TIMEOUT      10u
 
 /* load classes */
 #define EDG_LOAD_BELOW_MIN     0u
@@ -126,6 +156,12 @@
 #define EDG_REG_EXT_CMD         0x048u
 #define EDG_REG_EXT_STATUS      0x04Cu
 
+/* snoop filter registers, unmapped in a build without the filter */
+#define EDG_REG_SNOOP_TIMEOUT   0x050u
+#define EDG_REG_EVICT_RESERVE   0x054u
+#define EDG_REG_WALK_STATUS     0x058u
+#define EDG_REG_SNOOP_TIMEOUTS  0x05Cu
+
 /* trace and replay registers */
 #define EDG_REG_TRACE_CTRL             0x080u
 #define EDG_REG_TRACE_STATUS           0x084u
@@ -160,6 +196,11 @@
 #define EDG_HOST_REG(h, off)    (EDG_REG_HOST_BASE + EDG_REG_HOST_STRIDE * (unsigned)(h) + (unsigned)(off))
 #define EDG_CHANNEL_REG(c, off) (EDG_REG_CHANNEL_BASE + EDG_REG_CHANNEL_STRIDE * (unsigned)(c) + (unsigned)(off))
 
+/* filter blocks, one per channel, unmapped in a build without the filter */
+#define EDG_REG_FILTER_BASE         0x600u
+#define EDG_REG_FILTER_STRIDE       0x040u
+#define EDG_FILTER_REG(c, off)  (EDG_REG_FILTER_BASE + EDG_REG_FILTER_STRIDE * (unsigned)(c) + (unsigned)(off))
+
 /* host block offsets */
 #define EDG_HREG_CTRL           0x00u
 #define EDG_HREG_WEIGHT         0x04u
@@ -189,6 +230,15 @@
 #define EDG_CREG_TRACE_DAMAGED_LO  0x24u
 #define EDG_CREG_TRACE_DAMAGED_HI  0x28u
 
+/* filter block offsets, counters that wrap at 2^32 */
+#define EDG_FREG_LOOKUPS          0x00u
+#define EDG_FREG_HITS             0x04u
+#define EDG_FREG_VICTIMS          0x08u
+#define EDG_FREG_EVICTIONS        0x0Cu
+#define EDG_FREG_SNOOPS           0x10u
+#define EDG_FREG_OWNER_TRANSFERS  0x14u
+#define EDG_FREG_POISONED_LINES   0x18u
+
 /* field access, masks are in place */
 #define EDG_FIELD_GET(value, field)  (((unsigned)(value) & field##_MASK) >> field##_SHIFT)
 #define EDG_FIELD_SET(value, field)  (((unsigned)(value) << field##_SHIFT) & field##_MASK)
@@ -203,11 +253,20 @@
 #define EDG_BUILD_CHANNELS_MASK     0x000000F0u
 #define EDG_BUILD_TRACKERS_SHIFT    8u
 #define EDG_BUILD_TRACKERS_MASK     0x0001FF00u
+#define EDG_BUILD_COHERENT_SHIFT    17u
+#define EDG_BUILD_COHERENT_MASK     0x00020000u
 #define EDG_BUILD_RECORDS16_SHIFT   20u
 #define EDG_BUILD_RECORDS16_MASK    0xFFF00000u
-#define EDG_BUILD_VALUE(hosts, channels, trackers, records) \
+#define EDG_BUILD_VALUE_OF(hosts, channels, trackers, records, coherent) \
   (EDG_FIELD_SET(hosts, EDG_BUILD_HOSTS) | EDG_FIELD_SET(channels, EDG_BUILD_CHANNELS) | \
-   EDG_FIELD_SET(trackers, EDG_BUILD_TRACKERS) | EDG_FIELD_SET((unsigned)(records) / 16u, EDG_BUILD_RECORDS16))
+   EDG_FIELD_SET(trackers, EDG_BUILD_TRACKERS) | EDG_FIELD_SET(coherent, EDG_BUILD_COHERENT) | \
+   EDG_FIELD_SET((unsigned)(records) / 16u, EDG_BUILD_RECORDS16))
+/* the shipped builds have the filter */
+#define EDG_BUILD_VALUE(hosts, channels, trackers, records) \
+  EDG_BUILD_VALUE_OF(hosts, channels, trackers, records, 1u)
+#define EDG_LARGE_BUILD_VALUE       0x2002C048u
+#define EDG_SMALL_BUILD_VALUE       0x08024012u
+#define EDG_FORMAL_BUILD_VALUE      0x02020422u
 
 /* COMMIT, write-only pulse */
 #define EDG_COMMIT_APPLY_SHIFT      0u
@@ -257,6 +316,42 @@
 #define EDG_TRACE_BASE_EXTENT_SHIFT   0u
 #define EDG_TRACE_BASE_EXTENT_MASK    0x00000FFFu
 #define EDG_TRACE_BASE_RESET          0x00000000u
+
+/* SNOOP_TIMEOUT, shadowed, 0 disables */
+#define EDG_SNOOP_TIMEOUT_CYCLES_SHIFT  0u
+#define EDG_SNOOP_TIMEOUT_CYCLES_MASK   0x000FFFFFu
+#define EDG_SNOOP_TIMEOUT_RESET         0x00010000u
+
+/* EVICT_RESERVE, shadowed
+   A 0 applies as 1 and reads back as written. The reset value is the larger of 1 and the
+   smaller of 2 x hosts and trackers / 8. */
+#define EDG_EVICT_RESERVE_SHIFT     0u
+#define EDG_EVICT_RESERVE_MASK      0x000001FFu
+#define EDG_EVICT_RESERVE_SHARE(trackers, hosts) \
+  ((2u * (unsigned)(hosts) < (unsigned)(trackers) / 8u) ? 2u * (unsigned)(hosts) : (unsigned)(trackers) / 8u)
+#define EDG_EVICT_RESERVE_RESET(trackers, hosts) \
+  ((EDG_EVICT_RESERVE_SHARE(trackers, hosts) > 1u) ? EDG_EVICT_RESERVE_SHARE(trackers, hosts) : 1u)
+
+/* WALK_STATUS, read only, the oldest walk that runs or waits on some channel */
+#define EDG_WALK_STATUS_BUSY_SHIFT    0u
+#define EDG_WALK_STATUS_BUSY_MASK     0x00000001u
+#define EDG_WALK_STATUS_REASON_SHIFT  1u
+#define EDG_WALK_STATUS_REASON_MASK   0x0000000Eu
+#define EDG_WALK_STATUS_HOST_SHIFT    4u
+#define EDG_WALK_STATUS_HOST_MASK     0x00000070u
+#define EDG_WALK_STATUS_RESET         0x00000000u
+
+/* SNOOP_TIMEOUTS, read only, hosts made fatal with cause 10, wraps at 2^32 */
+#define EDG_SNOOP_TIMEOUTS_COUNT_SHIFT  0u
+#define EDG_SNOOP_TIMEOUTS_COUNT_MASK   0xFFFFFFFFu
+#define EDG_SNOOP_TIMEOUTS_RESET        0x00000000u
+
+/* walk reasons */
+#define EDG_WALK_NONE                 0u
+#define EDG_WALK_RELEASE              1u
+#define EDG_WALK_FATAL                2u
+#define EDG_WALK_CAPTURE              3u
+#define EDG_WALK_REPLAY               4u
 
 /* TIME_LO and TIME_HI
    A TIME_LO read latches the upper half for the next TIME_HI read. A TIME_HI write sets
@@ -442,6 +537,10 @@
 #define EDG_RECORD_TIME_SHIFT          80u
 #define EDG_RECORD_TIME_BITS           48u
 
+/* cause field of an eviction record */
+#define EDG_RECORD_EVICTION            0u
+#define EDG_RECORD_POISON_EVICTION     1u
+
 /* record types */
 #define EDG_RECORD_PAD                 0u
 #define EDG_RECORD_COMMIT              1u
@@ -543,6 +642,8 @@
 #define EDG_HOST_STATUS_FATAL_MASK         0x00000001u
 #define EDG_HOST_STATUS_ACTIVE_SHIFT       1u
 #define EDG_HOST_STATUS_ACTIVE_MASK        0x00000002u
+#define EDG_HOST_STATUS_CLEARING_SHIFT     2u
+#define EDG_HOST_STATUS_CLEARING_MASK      0x00000004u
 #define EDG_HOST_STATUS_CAUSE_SHIFT        4u
 #define EDG_HOST_STATUS_CAUSE_MASK         0x000000F0u
 #define EDG_HOST_STATUS_OUTSTANDING_SHIFT  8u

@@ -7,8 +7,9 @@ package edg_pkg;
   localparam int unsigned TAGS = 256;
   localparam int unsigned MAX_OUTSTANDING = 128;
   localparam int unsigned OUTSTANDING_W = 8;
-  localparam int unsigned OPCODE_W = 3;
-  localparam int unsigned RSP_OPCODE_W = 2;
+  localparam int unsigned OPCODE_W = 4;
+  localparam int unsigned RECORD_OPCODE_W = 3;
+  localparam int unsigned RSP_OPCODE_W = 3;
   localparam int unsigned ERROR_W = 3;
   localparam int unsigned LOAD_CLASS_W = 2;
   localparam int unsigned RSP_CREDIT_MAX = 128;
@@ -34,6 +35,12 @@ package edg_pkg;
   localparam int unsigned TRACKER_ID_W = 8;
   localparam int unsigned TRACKER_COUNT_W = TRACKER_ID_W + 1;
   localparam int unsigned REQUESTER_ID_W = 4;
+  localparam int unsigned SNOOP_ID_W = CHANNEL_ID_W + TRACKER_ID_W;
+
+  // coherent sharing, per host and channel
+  localparam int unsigned VICTIM_SLOTS = 2;
+  localparam int unsigned VICTIM_COUNT_W = 2;
+  localparam int unsigned OWNER_SLOTS = 2;
 
   // host queues, per host and channel
   localparam int unsigned READ_SHARE = 16;
@@ -67,17 +74,33 @@ package edg_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
 
+  // OP_EVICT never passes a port, it names eviction commits inside a channel
   typedef enum logic [OPCODE_W-1:0] {
-    OP_RD  = 3'd0,
-    OP_WR  = 3'd1,
-    OP_WRM = 3'd2
+    OP_RD           = 4'd0,
+    OP_WR           = 4'd1,
+    OP_WRM          = 4'd2,
+    OP_RDS          = 4'd3,
+    OP_RDO          = 4'd4,
+    OP_WB           = 4'd5,
+    OP_EVC          = 4'd6,
+    OP_EVICT        = 4'd7,
+    OP_SNP_ACK      = 4'd8,
+    OP_SNP_DATA_ACK = 4'd9
   } opcode_e;
 
   typedef enum logic [RSP_OPCODE_W-1:0] {
-    RSP_DATA = 2'd0,
-    RSP_CMP  = 2'd1,
-    RSP_ERR  = 2'd2
+    RSP_DATA     = 3'd0,
+    RSP_CMP      = 3'd1,
+    RSP_ERR      = 3'd2,
+    RSP_SNP_INV  = 3'd4,
+    RSP_SNP_DATA = 3'd5
   } rsp_opcode_e;
+
+  typedef enum logic [1:0] {
+    SNOOP_NONE = 2'd0,
+    SNOOP_INV  = 2'd1,
+    SNOOP_DATA = 2'd2
+  } snoop_e;
 
   typedef enum logic [ERROR_W-1:0] {
     ERR_NONE      = 3'd0,
@@ -85,7 +108,8 @@ package edg_pkg;
     ERR_NO_RIGHT  = 3'd2,
     ERR_TRACE     = 3'd3,
     ERR_SLVERR    = 3'd4,
-    ERR_DECERR    = 3'd5
+    ERR_DECERR    = 3'd5,
+    ERR_NOT_COHERENT = 3'd6
   } error_e;
 
   typedef enum logic [3:0] {
@@ -96,7 +120,10 @@ package edg_pkg;
     FATAL_OUTSTANDING   = 4'd4,
     FATAL_RSP_CREDIT    = 4'd5,
     FATAL_LINK_DOWN     = 4'd6,
-    FATAL_RSP_TIMEOUT   = 4'd7
+    FATAL_RSP_TIMEOUT   = 4'd7,
+    FATAL_UNEXPECTED_ANSWER = 4'd8,
+    FATAL_ANSWER_KIND   = 4'd9,
+    FATAL_SNOOP_TIMEOUT = 4'd10
   } fatal_e;
 
   typedef enum logic [LOAD_CLASS_W-1:0] {
@@ -188,7 +215,7 @@ package edg_pkg;
     extent_status_e status;
   } extent_state_t;
 
-  // channel queue header
+  // channel queue header, lost marks a poison eviction
   typedef struct packed {
     opcode_e                opcode;
     logic [TAG_W-1:0]       tag;
@@ -196,6 +223,8 @@ package edg_pkg;
     logic [TIME_W-1:0]      arrival;
     logic [DATA_SLOT_W-1:0] slot;
     logic                   epoch;
+    logic                   coherent;
+    logic                   lost;
   } header_t;
 
   // next_same_line is set when the entry behind the head targets the same line
@@ -229,9 +258,24 @@ package edg_pkg;
     logic [TRACKER_ID_W-1:0] entry;
   } complete_t;
 
+  // completions per channel and cycle: R, B, and a commit that ends without a command of its own
+  localparam int unsigned COMPLETE_PORTS = 3;
+  localparam int unsigned COMPLETE_R = 0;
+  localparam int unsigned COMPLETE_B = 1;
+  localparam int unsigned COMPLETE_QUIET = 2;
+
+  // memory commands of one commit inside the tracker
+  typedef enum logic [1:0] {
+    COMMAND_OWN       = 2'd0,
+    COMMAND_WRITEBACK = 2'd1,
+    COMMAND_POISON    = 2'd2
+  } command_kind_e;
+
+  // owner set reads owner slot slot[0] of the bank, which sits after the data slots
   typedef struct packed {
     logic                   valid;
     logic [HOST_ID_W-1:0]   host;
+    logic                   owner;
     logic [DATA_SLOT_W-1:0] slot;
   } wdata_read_t;
 
@@ -246,15 +290,111 @@ package edg_pkg;
     logic [DATA_W-1:0] data;
   } rdata_t;
 
-  // response toward a host port
+  // what a snoop needs back at the ingress once it has left the port
   typedef struct packed {
-    logic              valid;
-    rsp_opcode_e       opcode;
-    logic [TAG_W-1:0]  tag;
-    error_e            error;
-    logic              poison;
-    logic [DATA_W-1:0] data;
+    logic expects_data;
+    logic owner_slot_valid;
+    logic owner_slot;
+  } snoop_answer_t;
+
+  // response or snoop toward a host port, the snoop ID's channel is added at the port
+  typedef struct packed {
+    logic                    valid;
+    rsp_opcode_e             opcode;
+    logic [TAG_W-1:0]        tag;
+    error_e                  error;
+    logic                    poison;
+    logic [DATA_W-1:0]       data;
+    logic [HOST_LINE_W-1:0]  line;
+    logic [TRACKER_ID_W-1:0] snoop_entry;
+    snoop_answer_t           answer;
   } response_t;
+
+  // snoop that a commit makes ready toward one host
+  typedef struct packed {
+    logic                    valid;
+    logic [TRACKER_ID_W-1:0] entry;
+    snoop_e                  kind;
+    snoop_answer_t           answer;
+  } snoop_t;
+
+  // snoop at the port, toward its host's answer checks
+  typedef struct packed {
+    logic                    valid;
+    logic [CHANNEL_ID_W-1:0] channel;
+    logic [TRACKER_ID_W-1:0] entry;
+    snoop_answer_t           answer;
+  } snoop_sent_t;
+
+  // answer that passed its checks, toward the channel's tracker
+  typedef struct packed {
+    logic                    valid;
+    logic [CHANNEL_ID_W-1:0] channel;
+    logic [TRACKER_ID_W-1:0] entry;
+    logic                    data;
+  } answer_t;
+
+  // snoop plan of one filter lookup, at the end of F3
+  typedef struct packed {
+    logic                      valid;
+    logic [TRACKER_ID_W-1:0]   entry;
+    logic                      eviction;
+    snoop_e [MAX_HOSTS-1:0]    snoop;
+    logic                      owner_valid;
+    logic [HOST_ID_W-1:0]      owner;
+    logic                      poison;
+    logic                      lands;
+    logic [EXTENT_INDEX_W-1:0] host_index;
+  } filter_plan_t;
+
+  // oldest victim not yet committed
+  typedef struct packed {
+    logic                   valid;
+    logic [POOL_LINE_W-1:0] line;
+    logic                   lost;
+  } victim_offer_t;
+
+  typedef enum logic [2:0] {
+    WALK_NONE    = 3'd0,
+    WALK_RELEASE = 3'd1,
+    WALK_FATAL   = 3'd2,
+    WALK_CAPTURE = 3'd3,
+    WALK_REPLAY  = 3'd4
+  } walk_reason_e;
+
+  // walk start pulses toward a channel's filter, several may come in one cycle
+  typedef struct packed {
+    logic                     coherent_release;
+    logic [POOL_EXTENT_W-1:0] extent;
+    logic [MAX_HOSTS-1:0]     fatal;
+    logic                     capture;
+    logic                     replay;
+  } walk_start_t;
+
+  typedef struct packed {
+    logic                 valid;
+    walk_reason_e         reason;
+    logic [HOST_ID_W-1:0] host;
+  } walk_done_t;
+
+  typedef struct packed {
+    logic                 busy;
+    walk_reason_e         reason;
+    logic [HOST_ID_W-1:0] host;
+  } walk_status_t;
+
+  // step: a walk step takes F1 in the next cycle, so no lookup is picked in this one
+  typedef struct packed {
+    logic walking;
+    logic step;
+  } walk_slot_t;
+
+  // host extent index of a coherent pool extent, copied into every filter at the add
+  typedef struct packed {
+    logic                      valid;
+    logic [POOL_EXTENT_W-1:0]  pool_extent;
+    logic [EXTENT_INDEX_W-1:0] index;
+  } reverse_write_t;
 
   typedef struct packed {
     logic             valid;
@@ -287,6 +427,8 @@ package edg_pkg;
     logic [POOL_EXTENT_W-1:0]     trace_base;
     logic [WEIGHT_W-1:0]          log_weight;
     logic [TRACKER_COUNT_W-1:0]   log_reserve;
+    logic [TIMEOUT_W-1:0]         snoop_timeout;
+    logic [TRACKER_COUNT_W-1:0]   evict_reserve;
   } config_t;
 
   // status and events toward the registers
@@ -294,6 +436,7 @@ package edg_pkg;
     logic                     fatal;
     fatal_e                   cause;
     logic                     active;
+    logic                     clearing;
     logic [OUTSTANDING_W:0]   outstanding;
   } host_state_t;
 
@@ -312,6 +455,19 @@ package edg_pkg;
     logic mem_error;
     logic poison;
   } channel_event_t;
+
+  typedef struct packed {
+    logic lookup;
+    logic hit;
+    logic victim;
+    logic eviction;
+  } filter_event_t;
+
+  // answers with data taken and poison writes for a lost line, per channel and cycle
+  typedef struct packed {
+    logic [HOST_ID_W:0] owner_transfers;
+    logic               poisoned_line;
+  } coherent_event_t;
 
   // trace records
   localparam int unsigned RECORD_W = 128;
@@ -363,7 +519,7 @@ package edg_pkg;
     logic [SEQ_W-1:0]       seq;
     logic [POOL_LINE_W-1:0] line;
     logic [TAG_W-1:0]       tag;
-    logic [OPCODE_W-1:0]    opcode;
+    logic [RECORD_OPCODE_W-1:0] opcode;
     logic [HOST_ID_W-1:0]   host;
     logic [CAUSE_W-1:0]     cause;
     record_kind_e           kind;
@@ -376,8 +532,8 @@ package edg_pkg;
     logic [SEQ_W-1:0]        seq;
     logic [5:0]              reserved_low;
     logic                    observed_valid;
-    logic [OPCODE_W-1:0]     observed_opcode;
-    logic [OPCODE_W-1:0]     expected_opcode;
+    logic [RECORD_OPCODE_W-1:0] observed_opcode;
+    logic [RECORD_OPCODE_W-1:0] expected_opcode;
     logic [HOST_ID_W-1:0]    host;
     logic [CHANNEL_ID_W-1:0] channel;
     divergence_cause_e       cause;
@@ -511,6 +667,35 @@ package edg_pkg;
     logic [DATA_W-1:0] data;
   } log_line_t;
 
+  // opcode classes at the port
+  function automatic logic opcode_unknown(input logic [OPCODE_W-1:0] opcode);
+    return (opcode == OPCODE_W'(OP_EVICT)) || (opcode > OPCODE_W'(OP_SNP_DATA_ACK));
+  endfunction
+
+  function automatic logic opcode_answer(input logic [OPCODE_W-1:0] opcode);
+    return (opcode == OPCODE_W'(OP_SNP_ACK)) || (opcode == OPCODE_W'(OP_SNP_DATA_ACK));
+  endfunction
+
+  function automatic logic opcode_write_credit(input logic [OPCODE_W-1:0] opcode);
+    return (opcode == OPCODE_W'(OP_WR)) || (opcode == OPCODE_W'(OP_WRM)) ||
+        (opcode == OPCODE_W'(OP_WB));
+  endfunction
+
+  function automatic logic opcode_read_credit(input logic [OPCODE_W-1:0] opcode);
+    return (opcode == OPCODE_W'(OP_RD)) || (opcode == OPCODE_W'(OP_RDS)) ||
+        (opcode == OPCODE_W'(OP_RDO)) || (opcode == OPCODE_W'(OP_EVC));
+  endfunction
+
+  // RDS, RDO, WB and EVC, valid on coherent extents only
+  function automatic logic opcode_coherent_only(input logic [OPCODE_W-1:0] opcode);
+    return (opcode >= OPCODE_W'(OP_RDS)) && (opcode <= OPCODE_W'(OP_EVC));
+  endfunction
+
+  // RDS and RDO reserve a victim slot at their pick
+  function automatic logic opcode_caches(input logic [OPCODE_W-1:0] opcode);
+    return (opcode == OPCODE_W'(OP_RDS)) || (opcode == OPCODE_W'(OP_RDO));
+  endfunction
+
   // channel of a pool line, its low bits XOR two higher fields
   function automatic logic [CHANNEL_ID_W-1:0] channel_of(
       input logic [POOL_LINE_W-1:0] pool_line, input int unsigned channel_bits);
@@ -555,6 +740,10 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_ENTRY = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_CMD = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] REG_EXT_STATUS = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] REG_SNOOP_TIMEOUT = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_EVICT_RESERVE = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] REG_WALK_STATUS = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] REG_SNOOP_TIMEOUTS = 16'h005C;
   localparam logic [APB_ADDR_W-1:0] REG_TRACE_CTRL = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] REG_TRACE_STATUS = 16'h0084;
   localparam logic [APB_ADDR_W-1:0] REG_TRACE_HOST_MASK = 16'h0088;
@@ -577,6 +766,7 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_HOST_BASE = 16'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_BASE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] REG_CHANNEL_STRIDE = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_FILTER_BASE = 16'h0600;
 
   // offsets inside a host block
   localparam logic [APB_ADDR_W-1:0] HREG_CTRL = 16'h00;
@@ -605,6 +795,15 @@ package edg_pkg;
   localparam logic [APB_ADDR_W-1:0] CREG_TRACE_SPILLED = 16'h20;
   localparam logic [APB_ADDR_W-1:0] CREG_TRACE_DAMAGED_LO = 16'h24;
   localparam logic [APB_ADDR_W-1:0] CREG_TRACE_DAMAGED_HI = 16'h28;
+
+  // offsets inside a filter block
+  localparam logic [APB_ADDR_W-1:0] FREG_LOOKUPS = 16'h00;
+  localparam logic [APB_ADDR_W-1:0] FREG_HITS = 16'h04;
+  localparam logic [APB_ADDR_W-1:0] FREG_VICTIMS = 16'h08;
+  localparam logic [APB_ADDR_W-1:0] FREG_EVICTIONS = 16'h0C;
+  localparam logic [APB_ADDR_W-1:0] FREG_SNOOPS = 16'h10;
+  localparam logic [APB_ADDR_W-1:0] FREG_OWNER_TRANSFERS = 16'h14;
+  localparam logic [APB_ADDR_W-1:0] FREG_POISONED_LINES = 16'h18;
 
   localparam logic [31:0] ID_VALUE = 32'h4544_4731;
 
