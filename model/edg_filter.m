@@ -366,14 +366,25 @@ begin
   set.pointer := 0;
 end;
 
+-- the pointer of a set that holds no line reads as 0
+function pointer_of(set: SetWord): Way;
+begin
+  if exists w: Way do set.way[w].valid endexists then
+    return set.pointer;
+  end;
+  return 0;
+end;
+
 -- a new line takes the lowest free way, or in a full set the pointer's way,
 -- whose line becomes a victim, and the pointer moves on when its way takes
 -- a line
 procedure place(var set: SetWord; l: Line; s: LineState; var made: boolean; var v: Victim);
 var
   target: Way;
+  pointer: Way;
   found: boolean;
 begin
+  pointer := pointer_of(set);
   found := false;
   for w: Way do
     if !found & !set.way[w].valid then
@@ -383,15 +394,15 @@ begin
   end;
   made := !found;
   if !found then
-    target := set.pointer;
+    target := pointer;
     v.line := set.way[target].line;
     state_of_way(set.way[target], v.state);
     v.by_walk := false;
     undefine v.maker;
   end;
   write_way(set.way[target], l, s);
-  if target = set.pointer then
-    set.pointer := next_way(target);
+  if target = pointer then
+    set.pointer := next_way(pointer);
   end;
 end;
 
@@ -438,9 +449,6 @@ begin
         end;
       end;
     end;
-  end;
-  if WALK = 3 then
-    set.pointer := 0;
   end;
   if WALK_REPEAT = 0 then
     more := false;
@@ -847,7 +855,7 @@ function matches_reference(): boolean;
 var
   s: SlotRef;
 begin
-  if ram.pointer != reference_set.pointer then return false; end;
+  if pointer_of(ram) != pointer_of(reference_set) then return false; end;
   for w: Way do
     if ram.way[w].valid != reference_set.way[w].valid then return false; end;
     if ram.way[w].valid then
@@ -1405,7 +1413,7 @@ rule "capture drain ends"
   WALK = 3 & capturing & !walk_active & age.count = 0 & !f2.valid & !f3.valid
 ==>
 begin
-  assert forall w: Way do !ram.way[w].valid endforall & ram.pointer = 0
+  assert forall w: Way do !ram.way[w].valid endforall
     "hosts start with lines in the filter";
   capturing := false;
 end;

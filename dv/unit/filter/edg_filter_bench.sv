@@ -1,5 +1,5 @@
 module edg_filter_bench
-  import edg_pkg::MAX_HOSTS;
+  import edg_pkg::*;
   import edg_filter_model_pkg::*;
 #(
     parameter int unsigned FILTER_SETS = 256,
@@ -19,6 +19,9 @@ module edg_filter_bench
   localparam int unsigned ENTRIES = 256;
   localparam int unsigned PLAN_DELAY = 2;
   localparam int unsigned DONE_DELAY = 3;
+
+  // a walk's emptiness is registered in its first cycle and judged in the next
+  localparam int unsigned CHECK_DELAY = 2;
   localparam int unsigned HISTORY = 8;
 
   // the filter clears its sets during the 2048 cycles of the map clear after reset
@@ -55,16 +58,29 @@ module edg_filter_bench
     bit    release_slot;
     int    walks_ended;
     bit    paused;
+    bit    hit;
     int    row;
     int    cycle;
   } lookup_t;
 
   typedef struct {
-    int cycle;
-    int host;
-    int index;
-    int entry;
+    int    cycle;
+    int    host;
+    int    index;
+    int    entry;
+    line_t line;
   } leaving_t;
+
+  // A fatal walk is done in a known cycle. The others are done in the cycle after the first one,
+  // from the earliest on, in which the buffer as the unit holds it has none of their victims
+  // and no eviction of one is in flight.
+  typedef struct {
+    int              reason;
+    int              host;
+    longint unsigned extent;
+    int              earliest;
+    bit              after_previous;
+  } pending_done_t;
 
   // plan written from the outcome table
   typedef struct {
@@ -131,6 +147,7 @@ module edg_filter_bench
     COVER_RACE_WITH_WALK,
     COVER_POISON_WRITE,
     COVER_LOOKUP_AFTER_CLEAR,
+    COVER_RELEASE_HELD,
     COVER_COUNT
   } cover_e;
 
@@ -151,7 +168,8 @@ module edg_filter_bench
       "victim buffer full",
       "commit between two walk steps",
       "poison write of a lost line",
-      "lookup in the first cycle after the clear"
+      "lookup in the first cycle after the clear",
+      "release walk held while replay is active"
   };
 
   logic clk;
@@ -160,75 +178,51 @@ module edg_filter_bench
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // unit under test
+  // unit under test, one channel, so the channel line is the pool line
 
-  typedef enum logic [1:0] {
-    SNOOP_NONE = 2'd0,
-    SNOOP_INV  = 2'd1,
-    SNOOP_DATA = 2'd2
-  } snoop_e;
-
-  typedef struct packed {
-    logic        valid;
-    logic        eviction;
-    logic [2:0]  host;
-    logic [2:0]  opcode;
-    line_t       line;
-    logic [7:0]  entry;
-  } grant_t;
-
-  typedef struct packed {
-    logic       valid;
-    logic [7:0] entry;
-  } evicted_t;
-
-  typedef struct packed {
-    logic        valid;
-    logic [2:0]  reason;
-    logic [2:0]  host;
-    logic [11:0] extent;
-  } start_t;
-
-  typedef struct packed {
-    logic  valid;
-    line_t line;
-  } offer_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [7:0]             entry;
-    snoop_e [MAX_HOSTS-1:0] snoop;
-    logic                   owner_valid;
-    logic [2:0]             owner;
-    logic                   poison;
-    logic                   lands;
-  } plan_t;
-
-  grant_t               grant;
-  evicted_t             evicted;
-  start_t               start;
-  logic [NUM_HOSTS-1:0] slot_free;
-  offer_t               offer;
-  logic                 walk_request;
-  logic                 walk_done;
-  plan_t                plan;
+  grant_t                                   grant;
+  complete_t                                evicted;
+  walk_start_t                              start;
+  logic           [NUM_HOSTS-1:0]           fatal_hosts;
+  logic                                     replay_active;
+  reverse_write_t                           reverse;
+  logic [NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] slots;
+  victim_offer_t                            offer;
+  walk_slot_t                               walk_out;
+  logic                                     walk_request;
+  walk_done_t                               done_out;
+  logic                                     walk_done;
+  walk_status_t                             walk_status;
+  filter_plan_t                             plan;
+  filter_event_t                            events;
 
   edg_filter #(
-      .NUM_HOSTS  (NUM_HOSTS),
-      .FILTER_SETS(FILTER_SETS),
-      .FILTER_WAYS(FILTER_WAYS)
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(1),
+      .CHANNEL     (0),
+      .TRACKERS    (ENTRIES),
+      .FILTER_SETS (FILTER_SETS),
+      .FILTER_WAYS (FILTER_WAYS)
   ) u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .arbiter_filter_grant_i    (grant),
-      .tracker_filter_evicted_i  (evicted),
-      .walk_filter_start_i       (start),
-      .filter_arbiter_slot_free_o(slot_free),
-      .filter_arbiter_evict_o    (offer),
-      .filter_arbiter_walk_o     (walk_request),
-      .filter_walk_done_o        (walk_done),
-      .filter_tracker_plan_o     (plan)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .arbiter_filter_grant_i  (grant),
+      .ingress_filter_fatal_i  (fatal_hosts),
+      .walk_filter_start_i     (start),
+      .replay_filter_active_i  (replay_active),
+      .tracker_filter_evicted_i(evicted),
+      .extent_filter_reverse_i (reverse),
+      .filter_arbiter_slots_o  (slots),
+      .filter_arbiter_evict_o  (offer),
+      .filter_arbiter_walk_o   (walk_out),
+      .filter_tracker_plan_o   (plan),
+      .filter_walk_done_o      (done_out),
+      .filter_walk_status_o    (walk_status),
+      .filter_regs_event_o     (events)
   );
+
+  assign walk_request = walk_out.step;
+  assign walk_done    = done_out.valid;
 
   logic                 offer_valid;
   line_t                offer_line;
@@ -323,9 +317,25 @@ module edg_filter_bench
   bit          step_granted;
   int          last_request;
   int          walk_quiet;
-  int          done_due          [$];
+  pending_done_t pending_done    [$];
+  pending_done_t started         [$];
+  bit          clear_before;
+  bit          replay_hold;
+  bit          release_held;
+  int          release_held_extent;
+  bit          clear_now;
+  bit          walking_before;
+  int          reason_before;
+  int          reverse_index     [2];
   int          walk_set_before;
   bit          start_pending;
+  bit          start_registered;
+  bit          replay_driven_before;
+
+  // A completion frees its slot at the end of its cycle, after the walk's reservation, which
+  // the unit makes without it.
+  leaving_t    completion;
+  bit          completing;
   int          start_values      [3];
 
   // recent lookups for the race cover points
@@ -446,6 +456,7 @@ module edg_filter_bench
     l.release_slot = released != 0;
     l.walks_ended  = walks_ended;
     l.paused       = paused != 0;
+    l.hit          = hit != 0;
     l.reserved     = -1;
     l.row          = ROW_NONE;
     l.cycle        = cycle;
@@ -485,6 +496,7 @@ module edg_filter_bench
     int      row;
     int      index;
     index = -1;
+    edg_filter_model_set_fatal(model, fatal_mask);
     if (is_reader(opcode)) index = edg_filter_model_reserve(model, host);
     void'(edg_filter_model_line_state(model, line, holders, owned, poison));
     row = row_of(1'b0, host, opcode, holders, owned != 0);
@@ -506,6 +518,7 @@ module edg_filter_bench
     int              owned;
     int              poison;
     int              row;
+    edg_filter_model_set_fatal(model, fatal_mask);
     void'(edg_filter_model_line_state(model, line, holders, owned, poison));
     row = row_of(1'b1, 0, 0, holders, owned != 0);
     void'(edg_filter_model_eviction(model, taken));
@@ -529,36 +542,39 @@ module edg_filter_bench
   // driving and checking
 
   task automatic drive_idle();
-    grant   = '0;
-    evicted = '0;
-    start   = '0;
+    grant         = '0;
+    evicted       = '0;
+    start         = '0;
+    reverse       = '0;
+    replay_active = replay_hold;
+    fatal_hosts   = NUM_HOSTS'(fatal_mask);
   endtask
 
   task automatic snapshot();
     for (int x = 0; x < NUM_HOSTS; x++) expected_free[x] = edg_filter_model_free_slots(model, x);
     expected_needs       = walking() ? edg_filter_model_walk_needs(model) : -1;
-    if (expected_needs < 0 || expected_needs != waiting_host) waiting_host = -1;
+    // a paused walk holds no host, it waits while no slot that it may take is free
+    waiting_host = -1;
     if (expected_needs >= 0 && expected_free[expected_needs] == 0) waiting_host = expected_needs;
 
-    // A walk step in F1 takes its slot in this cycle, so no pick of this cycle may count on
-    // it, and the unit must show the slot as taken already.
-    if (step_next && expected_needs >= 0 && expected_free[expected_needs] > 0) begin
-      expected_free[expected_needs]--;
-    end
     expected_offer_valid = offered.size() != 0;
     expected_offer_line  = offered.size() != 0 ? offered[0] : '0;
   endtask
 
   // The offer is registered and still shows a victim taken by the grant in F1, so evictions
   // are picked at most every other cycle. A reading pick also counts the reservation of the
-  // grant in F1, which the registered slot output of this cycle does not show yet.
+  // grant in F1, which the registered slot counts of this cycle do not show yet.
   function automatic bit may_pick(bit eviction, int host, int opcode);
+    int free;
     if (in_reset || walk_request) return 1'b0;
-    if (walking() && last_pick_cycle == cycle - 1) return 1'b0;
+    if ((walking() || walk_out.walking) && last_pick_cycle == cycle - 1) return 1'b0;
     if (eviction) return offer_valid && last_eviction_pick != cycle - 1;
     if (!is_reader(opcode)) return 1'b1;
-    return slot_free[host] && edg_filter_model_free_slots(model, host) - (step_next
-        && edg_filter_model_walk_needs(model) == host ? 1 : 0) > 0;
+    free = int'(slots[host]);
+    if (grant.valid && int'(grant.requester) == host && is_reader(int'(grant.header.opcode))) begin
+      free--;
+    end
+    return free > 0;
   endfunction
 
   task automatic pick_eviction();
@@ -577,12 +593,14 @@ module edg_filter_bench
 
     // grant in F1
     if (next_valid) begin
-      grant.valid    = 1'b1;
-      grant.eviction = next_eviction;
-      grant.host     = 3'(next_host);
-      grant.opcode   = 3'(next_opcode);
-      grant.line     = next_line;
-      grant.entry    = 8'(entry_next);
+      grant.valid           = 1'b1;
+      grant.requester       = REQUESTER_ID_W'(next_eviction ? NUM_HOSTS + 1 : next_host);
+      grant.header.opcode   = next_eviction ? OP_EVICT : opcode_e'(next_opcode);
+      grant.header.line     = next_line;
+      grant.header.coherent = 1'b1;
+      grant.header.lost     = next_eviction && offer.lost;
+      grant.first_class     = next_eviction;
+      grant.entry           = 8'(entry_next);
       if (next_eviction) begin
         l = model_eviction(next_line);
         if (offered.size() != 0) void'(offered.pop_front());
@@ -639,24 +657,95 @@ module edg_filter_bench
     if (!hold_completions && leaving.size() != 0 && leaving[0].cycle <= cycle) begin
       evicted.valid = 1'b1;
       evicted.entry = 8'(leaving[0].entry);
-      edg_filter_model_complete(model, leaving[0].host, leaving[0].index);
-      void'(leaving.pop_front());
+      completion    = leaving.pop_front();
+      completing    = 1'b1;
+    end
+
+    // a release started during replay becomes ready when the replay ends
+    if (release_held && !replay_hold && !replay_driven_before) begin
+      int ended;
+      release_held = 1'b0;
+      expect_done(started, REASON_RELEASE, 0, longint'(release_held_extent), 0, 1'b0);
+      ended = edg_filter_model_walk_start(model, REASON_RELEASE, 0, longint'(release_held_extent));
+      for (int k = 0; k < ended; k++) begin
+        walk_ended(cycle + CHECK_DELAY, k != 0 || pending_done.size() != 0);
+      end
     end
 
     // walk start
-    if (start_pending) begin
+    if (start_pending && start_values[0] == REASON_RELEASE && replay_hold) begin
+      start.coherent_release = 1'b1;
+      start.extent           = POOL_EXTENT_W'(start_values[2]);
+      release_held           = 1'b1;
+      release_held_extent    = start_values[2];
+      start_pending          = 1'b0;
+      cover_hits[COVER_RELEASE_HELD]++;
+    end
+    // the unit registers a start, so the walk takes its place one cycle later
+    if (start_registered) begin
       int ended;
-      start.valid  = 1'b1;
-      start.reason = 3'(start_values[0]);
-      start.host   = 3'(start_values[1]);
-      start.extent = 12'(start_values[2]);
+      start_registered = 1'b0;
+      expect_done(started, start_values[0], start_values[1], longint'(start_values[2]), 0, 1'b0);
       ended = edg_filter_model_walk_start(model, start_values[0], start_values[1],
                                           longint'(start_values[2]));
-      for (int k = 0; k < ended; k++) done_due.push_back(cycle + 1);
+      for (int k = 0; k < ended; k++) begin
+        walk_ended(cycle + CHECK_DELAY, k != 0 || pending_done.size() != 0);
+      end
       if (ended != 0) cover_hits[COVER_WALK_EMPTY]++;
-      start_pending = 1'b0;
     end
+    if (start_pending) begin
+      case (start_values[0])
+        REASON_RELEASE: begin
+          start.coherent_release = 1'b1;
+          start.extent           = POOL_EXTENT_W'(start_values[2]);
+        end
+        REASON_FATAL: start.fatal[start_values[1]] = 1'b1;
+        REASON_CAPTURE: start.capture = 1'b1;
+        default: start.replay = 1'b1;
+      endcase
+      start_pending    = 1'b0;
+      start_registered = 1'b1;
+    end
+    replay_driven_before = replay_active;
   endtask
+
+  function automatic void expect_done(ref pending_done_t list[$], input int reason, int host,
+                                      longint unsigned extent, int earliest, bit after_previous);
+    pending_done_t d;
+    d.reason         = reason;
+    d.host           = reason == REASON_FATAL ? host : 0;
+    d.extent         = extent;
+    d.earliest       = earliest;
+    d.after_previous = after_previous;
+    list.push_back(d);
+  endfunction
+
+  // the oldest started walk has ended in the model
+  function automatic void walk_ended(int earliest, bit after_previous);
+    pending_done_t d;
+    if (started.size() == 0) begin
+      fail("a walk ended that was never started");
+      return;
+    end
+    d = started.pop_front();
+    expect_done(pending_done, d.reason, d.host, d.extent, earliest, after_previous);
+  endfunction
+
+  // buffer as the unit holds it, victims made at F3 and evictions leaving at F3
+  function automatic bit buffer_clear(pending_done_t d);
+    bit all;
+    all = d.reason != REASON_RELEASE;
+    foreach (offered[i]) begin
+      if (all || (offered[i] >> EXTENT_SHIFT) == d.extent) return 1'b0;
+    end
+    foreach (flight[i]) begin
+      if (flight[i].eviction && (all || (flight[i].line >> EXTENT_SHIFT) == d.extent)) return 1'b0;
+    end
+    foreach (leaving[i]) begin
+      if (all || (leaving[i].line >> EXTENT_SHIFT) == d.extent) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // races with a victim or an eviction one or two cycles before
   function automatic void note_races(int host, line_t line, int row);
@@ -687,10 +776,12 @@ module edg_filter_bench
     end
     walk_set_before = edg_filter_model_walk_set(model);
     void'(edg_filter_model_walk_step(model));
-    l       = plan_of_model(1'b0, 1'b1);
-    l.entry = -1;
+    l          = plan_of_model(1'b0, 1'b1);
+    l.entry    = -1;
+    l.host     = l.victim_host;
+    l.reserved = l.victim_index;
     flight.push_back(l);
-    for (int k = 0; k < l.walks_ended; k++) done_due.push_back(cycle + DONE_DELAY);
+    for (int k = 0; k < l.walks_ended; k++) walk_ended(cycle + DONE_DELAY, k != 0);
     if (l.paused) cover_hits[COVER_WALK_PAUSED]++;
     if (l.victim) begin
       cover_hits[COVER_WALK_RELEASE+reason-1]++;
@@ -706,6 +797,7 @@ module edg_filter_bench
     string   what;
     if (flight.size() == 0 || flight[0].cycle + PLAN_DELAY != cycle) begin
       expect_that(!plan_valid, $sformatf("plan for entry %0d with no lookup ending F3", plan_entry));
+      expect_that(events == '0, "counter event with no lookup ending F3");
       return;
     end
     l = flight.pop_front();
@@ -720,8 +812,15 @@ module edg_filter_bench
       e.entry = l.entry;
       e.host  = l.victim_host;
       e.index = l.victim_index;
+      e.line  = l.line;
       leaving.push_back(e);
     end
+    expect_that(events.lookup == !l.walk && events.eviction == l.eviction
+                && events.victim == l.victim && events.hit == (!l.walk && !l.eviction && l.hit),
+                $sformatf({"counter events lookup %0b hit %0b victim %0b eviction %0b, ",
+                           "expected %0b %0b %0b %0b"},
+                events.lookup, events.hit, events.victim, events.eviction, !l.walk,
+                !l.walk && !l.eviction && l.hit, l.victim, l.eviction));
     if (l.walk) begin
       expect_that(!plan_valid, "walk step hands a plan to the tracker");
       return;
@@ -735,6 +834,11 @@ module edg_filter_bench
                                            plan.snoop));
     expect_that(plan_entry == 8'(l.entry), $sformatf("%s: plan for entry %0d, expected %0d", what,
                                                      plan_entry, l.entry));
+    expect_that(plan.eviction == l.eviction, $sformatf("%s: eviction flag %0b", what,
+                                                       plan.eviction));
+    expect_that(plan.host_index == EXTENT_INDEX_W'(reverse_index[int'(l.line >> EXTENT_SHIFT)]),
+                $sformatf("%s: host extent index %h, expected %h", what, plan.host_index,
+                          reverse_index[int'(l.line >> EXTENT_SHIFT)]));
     expect_that(plan_snoop_inv == NUM_HOSTS'(l.snoop_inv), $sformatf(
                 "%s: SNP_INV to %b, expected %b", what, plan_snoop_inv, NUM_HOSTS'(l.snoop_inv)));
     expect_that(plan_snoop_data == NUM_HOSTS'(l.snoop_data), $sformatf(
@@ -744,6 +848,8 @@ module edg_filter_bench
     if (l.owner_valid && plan_owner_valid) begin
       expect_that(plan_owner == 3'(l.owner), $sformatf("%s: owner %0d, expected %0d", what,
                                                        plan_owner, l.owner));
+    end else begin
+      expect_that(plan_owner == '0, $sformatf("%s: owner %0d without an owner", what, plan_owner));
     end
     expect_that(plan_poison_write == l.poison_write, $sformatf(
                 "%s: poison write %0b, expected %0b", what, plan_poison_write, l.poison_write));
@@ -751,20 +857,18 @@ module edg_filter_bench
                                                  l.lands));
   endtask
 
-  // The host whose slot the walk's next victim needs may be held early while it still has a
-  // slot, and must be held once the walk has waited for it.
+  // The walk's reservation is made in the cycle of its request, so the counts are exact.
   task automatic check_slots();
     for (int x = 0; x < NUM_HOSTS; x++) begin
       slots_checked++;
       if (x == waiting_host) begin
-        expect_that(!slot_free[x], $sformatf("host %0d has a free slot while the walk waits for it",
+        expect_that(slots[x] == 0, $sformatf("host %0d has a free slot while the walk waits for it",
                                              x));
         continue;
       end
-      if (x == expected_needs && expected_free[x] > 0 && !slot_free[x]) continue;
-      expect_that(slot_free[x] == (expected_free[x] > 0), $sformatf(
-                  "host %0d slot free %0b with %0d free slots", x, slot_free[x], expected_free[x]));
-      if (!slot_free[x] && expected_free[x] == 0) begin
+      expect_that(int'(slots[x]) == expected_free[x], $sformatf(
+                  "host %0d has %0d free slots, expected %0d", x, slots[x], expected_free[x]));
+      if (slots[x] == 0 && expected_free[x] == 0) begin
         for (int y = 0; y < NUM_HOSTS; y++) begin
           if (y != x && recent_hit_host[history_index(cycle - 1)] == y) begin
             cover_hits[COVER_DR32_HOLD_BESIDE_HITS]++;
@@ -790,9 +894,11 @@ module edg_filter_bench
     if (walk_request) begin
       expect_that(last_request != cycle - 1, "walk asks for F1 in two consecutive cycles");
       expect_that(walking(), "walk asks for F1 with no walk running");
+      expect_that(walk_out.walking, "walk step asked for without walking");
       last_request = cycle;
       step_next    = 1'b1;
       walk_quiet   = 0;
+      if (walking()) void'(edg_filter_model_walk_reserve(model));
     end else if (walking()) begin
       needs = edg_filter_model_walk_needs(model);
       if (needs >= 0 && edg_filter_model_free_slots(model, needs) == 0) begin
@@ -806,18 +912,43 @@ module edg_filter_bench
       walk_quiet = 0;
     end
 
-    if (done_due.size() != 0 && done_due[0] == cycle) begin
-      expect_that(walk_done, "no walk done when the last step has left F3");
-      void'(done_due.pop_front());
+    if (due_now()) begin
+      pending_done_t d;
+      d = pending_done.pop_front();
+      expect_that(walk_done && done_out.reason == edg_pkg::walk_reason_e'(d.reason)
+                  && int'(done_out.host) == d.host, $sformatf(
+                  "walk done %0b reason %0d host %0d, expected reason %0d host %0d", walk_done,
+                  done_out.reason, done_out.host, d.reason, d.host));
+      if (pending_done.size() != 0 && pending_done[0].after_previous) begin
+        pending_done[0].earliest = cycle + CHECK_DELAY;
+      end
     end else begin
       expect_that(!walk_done, "walk done with no walk ending");
     end
+
+    // status of the walk that runs
+    if (walking_before) begin
+      expect_that(walk_status.busy && walk_status.reason == edg_pkg::walk_reason_e'(reason_before),
+                  $sformatf("walk status busy %0b reason %0d while a walk of reason %0d runs",
+                            walk_status.busy, walk_status.reason, reason_before));
+    end
   endtask
+
+  // Done in this cycle: a fatal walk in its cycle, any other once the buffer as the unit held it
+  // in the cycle before had none of its lines.
+  function automatic bit due_now();
+    if (pending_done.size() == 0) return 1'b0;
+    if (pending_done[0].reason == REASON_FATAL) return pending_done[0].earliest == cycle;
+    return cycle - 1 >= pending_done[0].earliest && clear_before;
+  endfunction
 
   task automatic tick();
     int faults;
     #1;
     snapshot();
+    clear_now      = pending_done.size() != 0 && buffer_clear(pending_done[0]);
+    walking_before = walking();
+    reason_before  = edg_filter_model_walk_reason(model);
     drive_cycle();
     @(negedge clk);
     if (!in_reset) begin
@@ -828,6 +959,11 @@ module edg_filter_bench
       check_walk();
       faults = edg_filter_model_take_faults(model);
       expect_that(faults == 0, $sformatf("the reference model refused %0d steps (see above)", faults));
+    end
+    clear_before = clear_now;
+    if (completing) begin
+      edg_filter_model_complete(model, completion.host, completion.index);
+      completing = 1'b0;
     end
     @(posedge clk);
     cycle++;
@@ -901,6 +1037,7 @@ module edg_filter_bench
     start_pending = 1'b1;
     start_values  = '{reason, host, extent};
     tick();
+    if (start_registered) tick();
   endtask
 
   // The unit has no fatal input. A fatal host's RDS and RDO reach it as RD, its own walk clears
@@ -917,13 +1054,13 @@ module edg_filter_bench
   task automatic finish_walks();
     int n;
     n = 0;
-    while ((walking() || done_due.size() != 0 || victims_coming() || flight.size() != 0)
-           && n < WAIT_LIMIT) begin
+    while ((walking() || release_held || start_registered || pending_done.size() != 0
+            || victims_coming() || flight.size() != 0) && n < WAIT_LIMIT) begin
       if (n % 3 == 0) evict();
       else tick();
       n++;
     end
-    expect_that(!walking() && done_due.size() == 0, "walk did not finish");
+    expect_that(!walking() && pending_done.size() == 0, "walk did not finish");
   endtask
 
   task automatic drain();
@@ -931,7 +1068,8 @@ module edg_filter_bench
     hold_completions = 1'b0;
     n = 0;
     while ((leaving.size() != 0 || flight.size() != 0 || victims_coming() || next_valid || walking()
-            || done_due.size() != 0) && n < WAIT_LIMIT) begin
+            || release_held || start_registered || pending_done.size() != 0)
+           && n < WAIT_LIMIT) begin
       evict();
       n++;
     end
@@ -945,13 +1083,20 @@ module edg_filter_bench
     flight.delete();
     leaving.delete();
     offered.delete();
-    done_due.delete();
+    pending_done.delete();
+    started.delete();
+    clear_before = 1'b0;
     next_valid    = 1'b0;
     want_pick     = 1'b0;
     step_next     = 1'b0;
     waiting_host  = -1;
     start_pending = 1'b0;
+    start_registered = 1'b0;
+    replay_driven_before = 1'b0;
+    completing    = 1'b0;
     fatal_mask    = 0;
+    replay_hold   = 1'b0;
+    release_held  = 1'b0;
     table_plan.active = 1'b0;
     edg_filter_model_reset(model);
     foreach (recent_victim_ok[i]) recent_victim_ok[i] = 1'b0;
@@ -962,7 +1107,19 @@ module edg_filter_bench
       cycle++;
     end
     #1 rst_n = 1'b1;
-    repeat (CLEAR_CYCLES) begin
+
+    // host extent index of the two extents that the cases use
+    for (int e = 0; e < 2; e++) begin
+      reverse_index[e]    = $urandom_range(EXTENTS - 1);
+      reverse.valid       = 1'b1;
+      reverse.pool_extent = POOL_EXTENT_W'(e);
+      reverse.index       = EXTENT_INDEX_W'(reverse_index[e]);
+      @(posedge clk);
+      cycle++;
+      #1;
+    end
+    reverse = '0;
+    repeat (CLEAR_CYCLES - 2) begin
       @(posedge clk);
       cycle++;
     end
@@ -1314,7 +1471,7 @@ module edg_filter_bench
     end
     idle(4);
     for (int x = 1; x < NUM_HOSTS; x++) begin
-      expect_that(slot_free[x], $sformatf("host %0d held by another host's victims", x));
+      expect_that(slots[x] != 0, $sformatf("host %0d held by another host's victims", x));
     end
 
     for (int x = 1; x < NUM_HOSTS; x++) begin
@@ -1328,7 +1485,7 @@ module edg_filter_bench
     evict_all();
     idle(8);
     for (int x = 0; x < NUM_HOSTS; x++) begin
-      expect_that(!slot_free[x], $sformatf("host %0d has a slot while its evictions are incomplete",
+      expect_that(slots[x] == 0, $sformatf("host %0d has a slot while its evictions are incomplete",
                                            x));
     end
     hold_completions = 1'b0;
@@ -1401,6 +1558,67 @@ module edg_filter_bench
     miss_victim(0, make_line(set, 1220), victim);
     expect_that(victim == fill[0], $sformatf("victim after a start walk %h, expected %h", victim,
                                              fill[0]));
+    end_case();
+  endtask
+
+  // A set is filled past full until its pointer sits on the last way, emptied by its holders'
+  // EVCs, and filled past full again, with a capture and a replay start walk on the empty filter
+  // in between when walks is set. The stored pointer of the empty set must not count, so the
+  // refill's victims follow the placement order from way 0.
+  task automatic case_empty_set_pointer(bit walks);
+    line_t refill[FILTER_WAYS];
+    line_t victim;
+    int    set;
+    set = 3 % FILTER_SETS;
+    start_case(walks ? "pointer of a set emptied by EVCs, then start walks on the empty filter" :
+                       "pointer of a set emptied by EVCs, with no walk");
+
+    // pointer moved to the last way
+    for (int w = 0; w < FILTER_WAYS; w++) send(w % NUM_HOSTS, FILTER_RDS, make_line(set, 1300 + w));
+    idle(3);
+    for (int k = 0; k < FILTER_WAYS - 1; k++) begin
+      miss_victim(k % NUM_HOSTS, make_line(set, 1310 + k), victim);
+      evict_all();
+      idle(3);
+    end
+    drain();
+
+    // every holder leaves
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      longint unsigned line;
+      int              holders;
+      int              owned;
+      if (edg_filter_model_way(model, set, w, line, holders, owned) != 0) begin
+        for (int x = 0; x < NUM_HOSTS; x++) begin
+          if (holders & host_bit(x)) send(x, FILTER_EVC, line_t'(line));
+        end
+      end
+    end
+    drain();
+    expect_that(edg_filter_model_line_count(model) == 0, "lines left after every holder left");
+
+    if (walks) begin
+      start_walk(REASON_CAPTURE, 0, 0);
+      expect_that(edg_filter_model_walks(model) == 0, "capture start walk on an empty filter steps");
+      finish_walks();
+      start_walk(REASON_REPLAY, 0, 0);
+      expect_that(edg_filter_model_walks(model) == 0, "replay start walk on an empty filter steps");
+      finish_walks();
+    end
+
+    // refill past full, every way once a victim
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      refill[w] = make_line(set, 1320 + w);
+      send(w % NUM_HOSTS, FILTER_RDS, refill[w]);
+    end
+    idle(3);
+    for (int k = 0; k < FILTER_WAYS; k++) begin
+      miss_victim(k % NUM_HOSTS, make_line(set, 1330 + k), victim);
+      expect_that(victim == refill[k], $sformatf("victim %0d after the set emptied %h, expected %h",
+                                                 k, victim, refill[k]));
+      evict_all();
+      idle(3);
+    end
     end_case();
   endtask
 
@@ -1482,13 +1700,14 @@ module edg_filter_bench
     c = NUM_HOSTS > 2 ? 1 : a;
     start_case("fatal walk: shared lines cleared, owned lines lost and poisoned");
 
-    // lines of B in sets 2 and 3
+    // Lines of B in the last two sets. Every step reserves one of B's slots, so the walk's
+    // victims come last and the walk does not pause for the slots that they hold.
     if (FILTER_SETS >= 4) begin
       for (int k = 0; k < 2; k++) begin
-        lost[k] = make_line(2 + k, 920 + k);
+        lost[k] = make_line(FILTER_SETS - 2 + k, 920 + k);
         send(b, FILTER_RDO, lost[k]);
       end
-      shared_line = make_line(3, 930);
+      shared_line = make_line(FILTER_SETS - 1, 930);
       send(b, FILTER_RDS, shared_line);
       send(c, FILTER_RDS, shared_line);
     end
@@ -1537,7 +1756,7 @@ module edg_filter_bench
     a = 0;
     b = NUM_HOSTS - 1;
     start_case("fatal walk: readers of lost lines and a poison eviction");
-    for (int k = 0; k < 3; k++) lost[k] = make_line(k % FILTER_SETS, 940 + k);
+    for (int k = 0; k < 3; k++) lost[k] = make_line((FILTER_SETS - 2 + k) % FILTER_SETS, 940 + k);
     send(b, FILTER_RDO, lost[0]);
     send(b, FILTER_RDO, lost[1]);
     idle(3);
@@ -1577,6 +1796,15 @@ module edg_filter_bench
     idle(3);
     hold_completions = 1'b1;
     evict_when_held  = 1'b0;
+
+    // The walk takes any host's slot, so the other hosts' slots are taken by victims of their
+    // own first, whose evictions do not complete.
+    for (int x = 1; x < NUM_HOSTS; x++) begin
+      for (int k = 0; k < SLOTS; k++) send(x, FILTER_RDS, make_line(0, 970 + SLOTS * x + k));
+    end
+    idle(3);
+    evict_all();
+    idle(4);
     start_walk(REASON_CAPTURE, 0, 0);
     for (int n = 0; n < 40 && edg_filter_model_free_slots(model, 0) != 0; n++) begin
       if (n % 4 == 0) evict();
@@ -1584,10 +1812,32 @@ module edg_filter_bench
     end
     evict_all();
     idle(10);
-    expect_that(walking(), "walk ended although its host had no slot");
+    expect_that(walking(), "walk ended although no slot was free");
     hold_completions = 1'b0;
     try_send(0, FILTER_RDS, make_line(0, 990), 20, taken);
     evict_when_held = 1'b1;
+    finish_walks();
+    end_case();
+  endtask
+
+  // a release walk waits for the end of replay and shows in the status meanwhile
+  task automatic case_release_in_replay();
+    start_case("release walk held while replay is active");
+    for (int set = 0; set < FILTER_SETS && set < 4; set++) send(set % NUM_HOSTS, FILTER_RDO,
+                                                             extent_line(1, set, 1100));
+    idle(3);
+    replay_hold = 1'b1;
+    idle(2);
+    start_walk(REASON_RELEASE, 0, 1);
+
+    // the start is registered before it is held
+    tick();
+    for (int n = 0; n < 20; n++) begin
+      tick();
+      expect_that(walk_status.busy && walk_status.reason == WALK_RELEASE && !walk_out.walking,
+                  "release walk not waiting in the status while replay is active");
+    end
+    replay_hold = 1'b0;
     finish_walks();
     end_case();
   endtask
@@ -1727,6 +1977,8 @@ module edg_filter_bench
     case_reserve_at_pick();
     case_slot_hold();
     case_replacement();
+    case_empty_set_pointer(1'b0);
+    case_empty_set_pointer(1'b1);
     for (int reason = REASON_RELEASE; reason <= REASON_REPLAY; reason++) begin
       case_walk(reason, 1'b0);
       case_walk(reason, 1'b1);
@@ -1734,6 +1986,7 @@ module edg_filter_bench
     case_fatal_walk();
     case_fatal_readers();
     case_walk_pause();
+    case_release_in_replay();
     case_reset_in_walk();
     for (int phase = 0; phase < RANDOM_PHASES; phase++) case_random(phase);
 

@@ -75,6 +75,11 @@ struct model {
   int walks;
   int walk_set;
   int walk_started;
+  int walk_host;
+  int walk_index;
+
+  // hosts seen fatal by the commits
+  unsigned fatal;
 
   struct plan last;
   int faults;
@@ -158,9 +163,10 @@ static int find_way(struct model *m, uint64_t line) {
 
 // outcome table
 
-// The unit knows no fatal host, so it plans snoops from its holders alone and the tracker drops
-// those to fatal hosts. A line whose fatal owner the fatal walk has cleared is marked poisoned
-// until the first commit that reads it makes the poison write or a WR writes over it.
+// A commit does not snoop a fatal holder, which only leaves the holders, but still names a fatal
+// owner, whose answer the tracker counts as a lost line. A line whose fatal owner the fatal walk
+// has cleared is marked poisoned until the first commit that reads it makes the poison write or a
+// WR writes over it.
 static void snoop(struct plan *p, int x, int data, int owner) {
   if (data) {
     p->snoop_data |= 1u << x;
@@ -175,7 +181,7 @@ static void snoop(struct plan *p, int x, int data, int owner) {
 
 static void invalidate_others(struct model *m, struct plan *p, unsigned holders, int owned, int a) {
   for (int x = 0; x < m->hosts; x++) {
-    if (x != a && (holders & (1u << x))) snoop(p, x, 0, owned);
+    if (x != a && (holders & (1u << x)) && (owned || !(m->fatal & (1u << x)))) snoop(p, x, 0, owned);
   }
 }
 
@@ -184,12 +190,20 @@ static void outcome(struct model *m, int opcode, int a, unsigned *holders, int *
   unsigned self = 1u << a;
   int owner = *owned ? lowest(*holders) : -1;
   int other_owner = *owned && owner != a;
+  int owner_fatal = other_owner && (m->fatal & (1u << owner));
+
+  // RDS and RDO of a fatal host act as RD, and its EVC changes nothing
+  if (m->fatal & self) {
+    if (opcode == OP_RDS || opcode == OP_RDO) opcode = OP_RD;
+    if (opcode == OP_EVC) opcode = -1;
+  }
 
   switch (opcode) {
     case OP_RD:
       if (other_owner) {
         snoop(p, owner, 1, 1);
         *owned = 0;
+        if (owner_fatal) *holders &= ~(1u << owner);
       }
       p->poison_write = *poison;
       *poison = 0;
@@ -206,6 +220,7 @@ static void outcome(struct model *m, int opcode, int a, unsigned *holders, int *
       if (other_owner) {
         snoop(p, owner, 1, 1);
         *owned = 0;
+        if (owner_fatal) *holders &= ~(1u << owner);
       }
       p->poison_write = *poison;
       *poison = 0;
@@ -237,7 +252,7 @@ static void outcome(struct model *m, int opcode, int a, unsigned *holders, int *
 
 static void eviction_outcome(struct model *m, struct victim *v, struct plan *p) {
   for (int x = 0; x < m->hosts; x++) {
-    if (v->holders & (1u << x)) snoop(p, x, 0, v->owned);
+    if ((v->holders & (1u << x)) && (v->owned || !(m->fatal & (1u << x)))) snoop(p, x, 0, v->owned);
   }
   p->write_back = p->owner_valid;
   p->poison_write = v->poison;
@@ -254,17 +269,26 @@ static void clear_victim(struct victim *v, int host) {
   }
 }
 
+// pointer as read, 0 in a set that holds no line
+static int pointer_of(struct model *m, int set) {
+  for (int w = 0; w < m->ways; w++) {
+    if (way_at(m, set, w)->valid) return m->pointer[set];
+  }
+  return 0;
+}
+
 // insert into the lowest free way or the pointer's way
 static void insert(struct model *m, uint64_t line, unsigned holders, int owned, int maker, int index,
                    struct plan *p) {
   int set = set_of(m, line);
   int target = -1;
+  int pointer = pointer_of(m, set);
   for (int w = 0; w < m->ways && target < 0; w++) {
     if (!way_at(m, set, w)->valid) target = w;
   }
   if (target < 0) {
     struct way *old;
-    target = m->pointer[set];
+    target = pointer;
     old = way_at(m, set, target);
     if (index < 0 || m->slot[maker][index] != SLOT_RESERVED) {
       fault(m, "victim of host %d made without a reserved slot%.0d", maker, 0);
@@ -272,7 +296,7 @@ static void insert(struct model *m, uint64_t line, unsigned holders, int owned, 
     }
     push_victim(m, old->line, old->holders, old->owned, maker, index, p);
   }
-  if (target == m->pointer[set]) m->pointer[set] = (target + 1) % m->ways;
+  if (target == pointer) m->pointer[set] = (pointer + 1) % m->ways;
   way_at(m, set, target)->valid = 1;
   way_at(m, set, target)->line = line;
   way_at(m, set, target)->holders = holders;
@@ -303,7 +327,12 @@ void edg_filter_model_reset(void *handle) {
   m->walks = 0;
   m->walk_set = 0;
   m->walk_started = 0;
+  m->walk_host = -1;
+  m->walk_index = -1;
+  m->fatal = 0;
 }
+
+void edg_filter_model_set_fatal(void *handle, int mask) { ((struct model *)handle)->fatal = (unsigned)mask; }
 
 int edg_filter_model_take_faults(void *handle) {
   struct model *m = handle;
@@ -458,18 +487,34 @@ static int walk_takes(const struct model *m, const struct walk *k, const struct 
   }
 }
 
-// slot host of a walk victim
-static int victim_host_of(const struct way *e) { return lowest(e->holders); }
-
-// host of the next walk victim, or -1
+// Host whose slot the next step reserves, or -1 with no walk. A fatal walk takes its host's own
+// slots, the others the lowest free slot of any host, and host 0 stands for none free.
 int edg_filter_model_walk_needs(void *handle) {
   struct model *m = handle;
   if (m->walks == 0 || m->walk_set >= m->sets) return -1;
-  for (int w = 0; w < m->ways; w++) {
-    struct way *e = way_at(m, m->walk_set, w);
-    if (walk_takes(m, &m->walk[0], e)) return victim_host_of(e);
+  if (m->walk[0].reason == WALK_FATAL) return m->walk[0].host;
+  for (int x = 0; x < m->hosts; x++) {
+    if (first_free(m, x) >= 0) return x;
   }
-  return -1;
+  return 0;
+}
+
+// The step's slot is reserved in the cycle of its request, after that cycle's grant and F3
+// release and before its completion. A step without a slot is paused when it enters F1.
+int edg_filter_model_walk_reserve(void *handle) {
+  struct model *m = handle;
+  int host = edg_filter_model_walk_needs(m);
+  m->walk_host = -1;
+  m->walk_index = -1;
+  if (host < 0) {
+    fault(m, "walk step requested with no walk%.0d%.0d", 0, 0);
+    return -1;
+  }
+  if (first_free(m, host) < 0) return -1;
+  m->walk_host = host;
+  m->walk_index = first_free(m, host);
+  m->slot[host][m->walk_index] = SLOT_RESERVED;
+  return host;
 }
 
 int edg_filter_model_walk_reason(void *handle) {
@@ -482,9 +527,6 @@ int edg_filter_model_walk_set(void *handle) { return ((struct model *)handle)->w
 int edg_filter_model_walks(void *handle) { return ((struct model *)handle)->walks; }
 
 static void finish_walk(struct model *m) {
-  if (m->walk[0].reason == WALK_CAPTURE || m->walk[0].reason == WALK_REPLAY) {
-    memset(m->pointer, 0, (size_t)m->sets * sizeof *m->pointer);
-  }
   memmove(&m->walk[0], &m->walk[1], (size_t)(m->walks - 1) * sizeof m->walk[0]);
   m->walks--;
   m->walk_set = 0;
@@ -514,29 +556,34 @@ int edg_filter_model_walk_start(void *handle, int reason, int host, uint64_t ext
   return settle_walks(m);
 }
 
-// A step changes nothing while its victim's host has no free slot, because the unit's request
-// for the step can meet a grant that takes that host's last slot. A set with a further victim
-// is stepped again.
+// A step changes nothing when its request found no slot left, because the request can meet a
+// grant that takes the last one. A set with a further victim is stepped again.
 int edg_filter_model_walk_step(void *handle) {
   struct model *m = handle;
   struct plan *p = &m->last;
   struct walk *k;
-  int needs;
+  int host = m->walk_host;
+  int index = m->walk_index;
   int taken = 0;
   int more = 0;
 
   clear_plan(p);
+  m->walk_host = -1;
+  m->walk_index = -1;
   if (m->walks == 0) {
     fault(m, "walk step with no walk%.0d%.0d", 0, 0);
     return 0;
   }
-  needs = edg_filter_model_walk_needs(m);
-  if (needs >= 0 && first_free(m, needs) < 0) {
+  if (host < 0) {
     p->paused = 1;
     return 0;
   }
+  if (m->slot[host][index] != SLOT_RESERVED) fault(m, "walk step into slot %d.%d, not reserved", host, index);
+  p->victim_host = host;
+  p->victim_index = index;
   k = &m->walk[0];
-  if (!m->walk_started && k->reason == WALK_FATAL) {
+  // every step of a fatal walk takes its host out of the whole buffer
+  if (k->reason == WALK_FATAL) {
     for (int i = 0; i < m->victims; i++) clear_victim(&m->victim[i], k->host);
   }
   m->walk_started = 1;
@@ -554,13 +601,14 @@ int edg_filter_model_walk_step(void *handle) {
       more = 1;
       continue;
     }
-    push_victim(m, e->line, e->holders, e->owned, victim_host_of(e), first_free(m, victim_host_of(e)), p);
+    push_victim(m, e->line, e->holders, e->owned, host, index, p);
     if (k->reason == WALK_FATAL) clear_victim(&m->victim[m->victims - 1], k->host);
     e->valid = 0;
     e->holders = 0;
     e->owned = 0;
     taken = 1;
   }
+  if (!taken) p->release = 1;
   if (!more) m->walk_set++;
   if (m->walk_set >= m->sets) {
     p->walk_done = 1;
@@ -630,7 +678,7 @@ int edg_filter_model_line_state(void *handle, uint64_t line, int *holders, int *
   return PLACE_NONE;
 }
 
-int edg_filter_model_pointer(void *handle, int set) { return ((struct model *)handle)->pointer[set]; }
+int edg_filter_model_pointer(void *handle, int set) { return pointer_of(handle, set); }
 
 int edg_filter_model_way(void *handle, int set, int w, uint64_t *line, int *holders, int *owned) {
   struct way *e = way_at(handle, set, w);

@@ -38,6 +38,8 @@ package edg_filter_model_pkg;
     input int extent_shift
   );
   import "DPI-C" function void edg_filter_model_reset(input chandle model);
+  import "DPI-C" function void edg_filter_model_set_fatal(input chandle model, input int mask);
+  import "DPI-C" function int edg_filter_model_walk_reserve(input chandle model);
   import "DPI-C" function int edg_filter_model_take_faults(input chandle model);
   import "DPI-C" function int edg_filter_model_reserve(input chandle model, input int host);
   import "DPI-C" function void edg_filter_model_release(
