@@ -6,14 +6,15 @@ module edg_hazard
     input  logic            clk,
     input  logic            rst_n,
     input  grant_t          arbiter_hazard_grant_i,
-    input  complete_t [1:0] tracker_hazard_complete_i,
-    output issue_t          hazard_tracker_issue_o,
-    input  logic            tracker_hazard_issue_ready_i,
-    output logic            hazard_arbiter_ready_o
+    input  complete_t [COMPLETE_PORTS-1:0] tracker_hazard_complete_i,
+    output issue_t                         hazard_tracker_issue_o,
+    input  logic                           tracker_hazard_issue_ready_i,
+    output complete_t                      hazard_tracker_release_o,
+    output logic                           hazard_arbiter_ready_o
 );
 
   localparam int unsigned INDEX_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
-  localparam int unsigned COMPLETIONS = 2;
+  localparam int unsigned COMPLETIONS = COMPLETE_PORTS;
 
   // the arbiter stops granting once the ready backlog, the grants in H1 and H2 and one more
   // pick would exceed this many entries
@@ -42,6 +43,7 @@ module edg_hazard
   entry_vector_t                    predecessor_h1;
   logic                             request_h2_valid_q;
   logic                             request_h2_strict_q;
+  logic                             request_h2_coherent_q;
   logic          [TRACKER_ID_W-1:0] request_h2_entry_q;
   logic          [ POOL_LINE_W-1:0] request_h2_line_q;
   entry_vector_t                    predecessor_h2_q;
@@ -51,6 +53,11 @@ module edg_hazard
   logic                             ready_h2;
   entry_vector_t                    link_write_h2;
   entry_vector_t                    new_write_h2;
+
+  // a coherent commit waits one stage for its snoop plan
+  logic                             plan_h3_valid_q;
+  logic                             plan_h3_strict_q;
+  index_t                           plan_h3_entry_q;
 
   // completions and wakes
   entry_vector_t                    complete_hit;
@@ -76,12 +83,13 @@ module edg_hazard
   // The order list links are written from the tail instead, and the wake list tail is not
   // needed outside the list.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             order_link_valid;
-  index_t                           order_link_index;
-  index_t                           order_link_entry;
+  logic          [               1:0] order_link_valid;
+  index_t        [               1:0] order_link_index;
+  index_t        [               1:0] order_link_entry;
   index_t                           wake_tail;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             order_push;
+  logic                             order_push_h2;
+  logic          [               1:0] order_push_both;
   logic                             wake_open;
   logic                             order_turn;
   logic          [     BURST_W-1:0] wake_burst_q;
@@ -155,7 +163,7 @@ module edg_hazard
   end
 
   // h1 compare
-  // Only the valid bit, the entry, the line and the strict flag take part in ordering.
+  // Only the valid bit, the entry, the line, the strict flag and the coherent flag take part.
   /* verilator lint_off UNUSEDSIGNAL */
   grant_t grant_h1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -179,11 +187,13 @@ module edg_hazard
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_h2_valid_q  <= 1'b0;
-      request_h2_strict_q <= 1'b0;
+      request_h2_valid_q    <= 1'b0;
+      request_h2_strict_q   <= 1'b0;
+      request_h2_coherent_q <= 1'b0;
     end else begin
-      request_h2_valid_q  <= request_h1.valid;
-      request_h2_strict_q <= request_h1.valid && grant_h1.strict;
+      request_h2_valid_q    <= request_h1.valid;
+      request_h2_strict_q   <= request_h1.valid && grant_h1.strict;
+      request_h2_coherent_q <= request_h1.valid && grant_h1.header.coherent;
     end
   end
 
@@ -278,11 +288,27 @@ module edg_hazard
     end
   end
 
+  // h3, a ready coherent commit is listed once its plan is in the tracker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_h3_valid_q  <= 1'b0;
+      plan_h3_strict_q <= 1'b0;
+    end else begin
+      plan_h3_valid_q  <= ready_h2 && request_h2_coherent_q;
+      plan_h3_strict_q <= ready_h2 && request_h2_coherent_q && request_h2_strict_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ready_h2 && request_h2_coherent_q) plan_h3_entry_q <= index_of(request_h2_entry_q);
+  end
+
   // issue lists
-  // Woken entries go first. The order list holds the entries that were ready in H2, in
-  // commit order. A steady stream of wakes would starve the order list, so its head takes
-  // the port after WAKE_BURST woken entries in a row.
-  assign order_push  = request_h2_valid_q && ready_h2;
+  // Woken entries go first. The order list holds the entries that were ready in H2, or in H3
+  // for a coherent commit, in commit order. A steady stream of wakes would starve the order
+  // list, so its head takes the port after WAKE_BURST woken entries in a row.
+  assign order_push_h2 = ready_h2 && !request_h2_coherent_q;
+  assign order_push_both = {order_push_h2, plan_h3_valid_q};
   assign issue_load  = !issue_valid_q || tracker_hazard_issue_ready_i;
   assign order_turn  = order_valid && (wake_burst_q == BURST_W'(WAKE_BURST));
   assign wake_pop    = issue_load && wake_valid && wake_open && !order_turn;
@@ -296,15 +322,17 @@ module edg_hazard
   logic [TRACKER_COUNT_W-1:0] strict_span_q;
   logic [TRACKER_COUNT_W-1:0] order_count_next;
 
-  assign order_count_next = order_count + TRACKER_COUNT_W'(order_push) -
-      TRACKER_COUNT_W'(order_pop);
+  assign order_count_next = order_count + TRACKER_COUNT_W'(order_push_h2) +
+      TRACKER_COUNT_W'(plan_h3_valid_q) - TRACKER_COUNT_W'(order_pop);
   assign wake_open = (strict_span_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       strict_span_q <= '0;
-    end else if (order_push && request_h2_strict_q) begin
+    end else if (order_push_h2 && request_h2_strict_q) begin
       strict_span_q <= order_count_next;
+    end else if (plan_h3_strict_q) begin
+      strict_span_q <= order_count_next - TRACKER_COUNT_W'(order_push_h2);
     end else if (order_pop && !wake_open) begin
       strict_span_q <= strict_span_q - 1'b1;
     end
@@ -331,12 +359,12 @@ module edg_hazard
 
   edg_hazard_list #(
       .TRACKERS(TRACKERS),
-      .PUSHES  (1)
+      .PUSHES  (2)
   ) u_order_list (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_i      (order_push),
-      .push_entry_i(index_of(request_h2_entry_q)),
+      .push_i      (order_push_both),
+      .push_entry_i({index_of(request_h2_entry_q), plan_h3_entry_q}),
       .pop_i       (order_pop),
       .next_entry_i(link_at(next_entry_q, order_head)),
       .link_valid_o(order_link_valid),
@@ -358,10 +386,14 @@ module edg_hazard
     end
   end
 
-  // list links, at most three per cycle and never on the same entry
-  // The order tail takes the entry in H2 as its next link whether or not that entry is
-  // pushed, which keeps the completion compare off the write enable. The link is read only
-  // after a push, and a push writes the same value.
+  // list links, at most five per cycle and never on the same entry
+  // The order tail, or the coherent entry pushed from H3, takes the entry in H2 as its next
+  // link whether or not that entry is pushed, which keeps the completion compare off the write
+  // enable. The link is read only after a push, and a push writes the same value.
+  index_t h2_link_index;
+
+  assign h2_link_index = plan_h3_valid_q ? plan_h3_entry_q : order_tail;
+
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       for (int unsigned k = 0; k < COMPLETIONS; k++) begin
@@ -369,7 +401,11 @@ module edg_hazard
           next_entry_q[i] <= wake_link_entry[k];
         end
       end
-      if (request_h2_valid_q && order_valid && (order_tail == index_t'(i))) begin
+      if (plan_h3_valid_q && order_valid && (order_tail == index_t'(i))) begin
+        next_entry_q[i] <= plan_h3_entry_q;
+      end
+      if (request_h2_valid_q && (order_valid || plan_h3_valid_q) && (h2_link_index == index_t'(i)))
+      begin
         next_entry_q[i] <= index_of(request_h2_entry_q);
       end
     end
@@ -391,13 +427,21 @@ module edg_hazard
     end
   end
 
+  // the entry that the issue register takes at this edge, for the snoop sequencer
+  assign hazard_tracker_release_o.valid = wake_pop || order_pop;
+  always_comb begin
+    hazard_tracker_release_o.entry = '0;
+    hazard_tracker_release_o.entry[INDEX_W-1:0] = issue_entry;
+  end
+
   assign hazard_tracker_issue_o.valid = issue_valid_q;
   assign hazard_tracker_issue_o.entry = issue_entry_q;
   assign hazard_tracker_issue_o.line = issue_line_q;
 
   // arbiter ready
-  assign backlog = BACKLOG_W'(wake_count) + BACKLOG_W'(woken_valid_q[0]) + BACKLOG_W'(woken_valid_q[1]) +
-      BACKLOG_W'(order_count) + BACKLOG_W'(issue_valid_q) + BACKLOG_W'(request_h2_valid_q) +
+  assign backlog = BACKLOG_W'(wake_count) + BACKLOG_W'(woken_valid_q[0]) +
+      BACKLOG_W'(woken_valid_q[1]) + BACKLOG_W'(woken_valid_q[2]) + BACKLOG_W'(order_count) +
+      BACKLOG_W'(issue_valid_q) + BACKLOG_W'(plan_h3_valid_q) + BACKLOG_W'(request_h2_valid_q) +
       BACKLOG_W'(request_h1.valid) + BACKLOG_W'(1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin

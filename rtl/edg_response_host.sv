@@ -2,7 +2,8 @@ module edg_response_host
   import edg_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 4,
-    parameter int unsigned HOST_ID = 0
+    parameter int unsigned HOST_ID = 0,
+    parameter bit COHERENT = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,8 @@ module edg_response_host
     input  logic            ingress_active_i,
     output logic            response_ingress_credit_overflow_o,
     output logic            response_ingress_timeout_o,
+    output snoop_sent_t     response_ingress_snoop_o,
+    output logic            response_ingress_snoop_held_o,
 
     input load_class_e                 qos_response_load_class_i,
     input logic        [TIMEOUT_W-1:0] regs_response_timeout_i,
@@ -32,6 +35,8 @@ module edg_response_host
     output logic [      DATA_W-1:0] pool_host_rsp_data_o,
     output logic                    pool_host_rsp_poison_o,
     output logic [     ERROR_W-1:0] pool_host_rsp_error_o,
+    output logic [ HOST_LINE_W-1:0] pool_host_rsp_line_o,
+    output logic [  SNOOP_ID_W-1:0] pool_host_rsp_snoop_id_o,
     output logic [LOAD_CLASS_W-1:0] pool_host_rsp_load_class_o,
 
     output host_event_t response_regs_event_o
@@ -41,6 +46,7 @@ module edg_response_host
   localparam int unsigned ERROR_SOURCE = NUM_CHANNELS;
   localparam logic [RSP_CREDIT_W-1:0] CREDIT_FULL = RSP_CREDIT_W'(RSP_CREDIT_MAX);
   localparam logic [TIMEOUT_W-1:0] WAIT_MAX = '1;
+  localparam int unsigned ANSWER_W = $bits(snoop_answer_t);
 
   typedef struct packed {
     rsp_opcode_e       opcode;
@@ -50,6 +56,10 @@ module edg_response_host
     logic [DATA_W-1:0] data;
   } staged_t;
 
+  function automatic logic is_snoop(input rsp_opcode_e opcode);
+    return COHERENT && ((opcode == RSP_SNP_INV) || (opcode == RSP_SNP_DATA));
+  endfunction
+
   // staging, one queue per channel
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGING_DEPTH + 1);
 
@@ -57,6 +67,7 @@ module edg_response_host
   logic [NUM_CHANNELS-1:0] stage_pop;
   logic [NUM_CHANNELS-1:0] stage_remains;
   logic [NUM_CHANNELS-1:0] stage_next;
+  logic [NUM_CHANNELS-1:0] stage_snoops;
   staged_t [NUM_CHANNELS-1:0] stage_head;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_stage
@@ -66,10 +77,20 @@ module edg_response_host
     assign stage_push[c] = tracker_response_i[c].valid &&
         (tracker_response_host_i[c] == HOST_ID_W'(HOST_ID));
     assign push_data.opcode = tracker_response_i[c].opcode;
-    assign push_data.tag = tracker_response_i[c].tag;
     assign push_data.error = tracker_response_i[c].error;
     assign push_data.poison = tracker_response_i[c].poison;
-    assign push_data.data = tracker_response_i[c].data;
+
+    // A staged snoop carries its entry in the tag and its line and answer in
+    // the low data bits, which a snoop does not use otherwise.
+    always_comb begin
+      push_data.tag  = tracker_response_i[c].tag;
+      push_data.data = tracker_response_i[c].data;
+      if (is_snoop(tracker_response_i[c].opcode)) begin
+        push_data.tag = tracker_response_i[c].snoop_entry;
+        push_data.data[HOST_LINE_W-1:0] = tracker_response_i[c].line;
+        push_data.data[HOST_LINE_W+:ANSWER_W] = tracker_response_i[c].answer;
+      end
+    end
 
     edg_fifo #(
         .WIDTH($bits(staged_t)),
@@ -91,7 +112,26 @@ module edg_response_host
 
     assign stage_remains[c] = count > STAGE_COUNT_W'(stage_pop[c]);
     assign stage_next[c] = stage_push[c] || stage_remains[c];
+
+    // snoops staged, counted up to the cycle in which they pop
+    logic [STAGE_COUNT_W-1:0] snoop_count_q;
+    logic snoop_push;
+    logic snoop_pop;
+
+    assign snoop_push = stage_push[c] && is_snoop(tracker_response_i[c].opcode);
+    assign snoop_pop  = stage_pop[c] && is_snoop(stage_head[c].opcode);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) snoop_count_q <= '0;
+      else if (snoop_push != snoop_pop) snoop_count_q <= snoop_push ? snoop_count_q + 1'b1 :
+          snoop_count_q - 1'b1;
+    end
+
+    assign stage_snoops[c] = snoop_count_q != '0;
   end
+
+  // A staged snoop holds a restart of the host, so it is dropped and never sent after one.
+  assign response_ingress_snoop_held_o = |stage_snoops;
 
   // response credits, taken when a response is picked
   logic [RSP_CREDIT_W-1:0] credit_q;
@@ -185,11 +225,17 @@ module edg_response_host
 
   // source mux
   staged_t picked;
+  logic [CHANNEL_ID_W-1:0] picked_channel;
+  logic picked_snoop;
 
   always_comb begin
     picked = '0;
+    picked_channel = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (select_q[c]) picked = picked | stage_head[c];
+      if (select_q[c]) begin
+        picked = picked | stage_head[c];
+        picked_channel = picked_channel | CHANNEL_ID_W'(c);
+      end
     end
     if (select_q[ERROR_SOURCE]) begin
       picked.opcode = RSP_ERR;
@@ -197,6 +243,8 @@ module edg_response_host
       picked.error = ingress_response_error_i.error;
     end
   end
+
+  assign picked_snoop = is_snoop(picked.opcode);
 
   // port registers
   staged_t rsp_q;
@@ -214,10 +262,10 @@ module edg_response_host
       event_q <= '0;
     end else begin
       rsp_valid_q <= send;
-      release_valid_q <= moving;
+      release_valid_q <= moving && !picked_snoop;
       credit_return_q <= stage_pop;
       // requests are counted by the ingress, so event_q.request stays low
-      event_q.response <= send;
+      event_q.response <= send && !picked_snoop;
       event_q.error <= send && (picked.opcode == RSP_ERR);
       if (send && picked.opcode == RSP_ERR) begin
         event_q.error_code <= picked.error;
@@ -230,7 +278,7 @@ module edg_response_host
     if (moving) release_tag_q <= picked.tag;
     if (send) begin
       rsp_q.opcode <= picked.opcode;
-      rsp_q.tag <= picked.tag;
+      rsp_q.tag <= picked_snoop ? '0 : picked.tag;
       rsp_q.error <= picked.error;
       rsp_q.poison <= picked.poison;
       load_class_q <= qos_response_load_class_i;
@@ -252,6 +300,43 @@ module edg_response_host
   assign response_ingress_release_o.valid = release_valid_q;
   assign response_ingress_release_o.tag = release_tag_q;
   assign response_tracker_credit_o = credit_return_q;
+
+  // snoop fields, 0 on responses
+  logic snoop_valid_q;
+  logic [HOST_LINE_W-1:0] snoop_line_q;
+  logic [SNOOP_ID_W-1:0] snoop_id_q;
+  snoop_answer_t snoop_answer_q;
+
+  if (COHERENT) begin : g_snoop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) snoop_valid_q <= 1'b0;
+      else snoop_valid_q <= send && picked_snoop;
+    end
+
+    always_ff @(posedge clk) begin
+      if (send) begin
+        snoop_line_q <= '0;
+        snoop_id_q   <= '0;
+        if (picked_snoop) begin
+          snoop_line_q <= picked.data[HOST_LINE_W-1:0];
+          snoop_id_q <= {picked_channel, picked.tag};
+          snoop_answer_q <= picked.data[HOST_LINE_W+:ANSWER_W];
+        end
+      end
+    end
+  end else begin : g_no_snoop
+    assign snoop_valid_q = 1'b0;
+    assign snoop_line_q = '0;
+    assign snoop_id_q = '0;
+    assign snoop_answer_q = '0;
+  end
+
+  assign pool_host_rsp_line_o = snoop_line_q;
+  assign pool_host_rsp_snoop_id_o = snoop_id_q;
+  assign response_ingress_snoop_o.valid = snoop_valid_q && rsp_sent;
+  assign response_ingress_snoop_o.channel = snoop_id_q[SNOOP_ID_W-1:TRACKER_ID_W];
+  assign response_ingress_snoop_o.entry = snoop_id_q[TRACKER_ID_W-1:0];
+  assign response_ingress_snoop_o.answer = snoop_answer_q;
 
   always_comb begin
     response_regs_event_o = event_q;

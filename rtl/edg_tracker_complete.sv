@@ -28,18 +28,32 @@ module edg_tracker_complete
     output logic   [ENTRY_W-1:0] complete_buffer_address_o,
     output rdata_t               complete_buffer_data_o,
 
-    // entry fields, r side then b side
-    output logic [1:0][    ENTRY_W-1:0] complete_entries_index_o,
-    input  logic [1:0][  HOST_ID_W-1:0] entries_complete_host_i,
-    input  logic [1:0]                  entries_complete_is_host_i,
-    input  logic [1:0]                  entries_complete_epoch_i,
-    input  logic [1:0]                  entries_complete_first_class_i,
-    input  logic [1:0][LOG_INDEX_W-1:0] entries_complete_log_index_i,
+    // entry fields, r side, b side, then the completion without a command
+    output logic [COMPLETE_PORTS-1:0][    ENTRY_W-1:0] complete_entries_index_o,
+    input  logic [COMPLETE_PORTS-1:0][  HOST_ID_W-1:0] entries_complete_host_i,
+    input  logic [COMPLETE_PORTS-1:0]                  entries_complete_is_host_i,
+    input  logic [COMPLETE_PORTS-1:0]                  entries_complete_is_eviction_i,
+    input  logic [COMPLETE_PORTS-1:0]                  entries_complete_epoch_i,
+    input  logic [COMPLETE_PORTS-1:0]                  entries_complete_first_class_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // a commit without a command is never a log command
+    input  logic [COMPLETE_PORTS-1:0][LOG_INDEX_W-1:0] entries_complete_log_index_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // commands of a coherent commit, the last of which completes it
+    input  command_kind_e sequencer_complete_kind_i,
+    input  complete_t     sequencer_ready_quiet_i,
+    input  complete_t     sequencer_complete_quiet_i,
+    input  logic          sequencer_complete_done_i,
+    output complete_t     complete_sequencer_prelim_o,
+    output logic          complete_sequencer_failed_o,
 
     // completion at memory
-    output complete_t   [1:0] tracker_hazard_complete_o,
-    output epoch_done_t [1:0] tracker_extent_done_o,
-    output logic        [1:0] tracker_arbiter_second_done_o,
+    output complete_t   [COMPLETE_PORTS-1:0] tracker_hazard_complete_o,
+    output epoch_done_t [COMPLETE_PORTS-1:0] tracker_extent_done_o,
+    output logic        [COMPLETE_PORTS-1:0] tracker_arbiter_second_done_o,
+    output complete_t                        tracker_filter_evicted_o,
+    output logic                             complete_sequencer_evicting_o,
 
     // log commands, freed here and answered toward the trace logger
     output logic       [            1:0]              complete_entries_log_free_o,
@@ -50,9 +64,9 @@ module edg_tracker_complete
     output logic       [            1:0]              tracker_log_write_resp_o,
 
     // ready-list pushes
-    output logic [1:0]                complete_ready_push_o,
-    output logic [1:0][  ENTRY_W-1:0] complete_ready_entry_o,
-    output logic [1:0][HOST_ID_W-1:0] complete_ready_host_o,
+    output logic [COMPLETE_PORTS-1:0]                complete_ready_push_o,
+    output logic [COMPLETE_PORTS-1:0][  ENTRY_W-1:0] complete_ready_entry_o,
+    output logic [COMPLETE_PORTS-1:0][HOST_ID_W-1:0] complete_ready_host_o,
 
     // completion status read by the response move
     input  logic   [ENTRY_W-1:0] move_complete_index_i,
@@ -64,8 +78,9 @@ module edg_tracker_complete
     output logic complete_poison_o
 );
 
-  localparam int unsigned SIDE_R = 0;
-  localparam int unsigned SIDE_B = 1;
+  localparam int unsigned SIDE_R = COMPLETE_R;
+  localparam int unsigned SIDE_B = COMPLETE_B;
+  localparam int unsigned SIDE_QUIET = COMPLETE_QUIET;
   localparam int unsigned PENDING_W = TRACKER_COUNT_W + 1;
 
   typedef struct packed {
@@ -77,6 +92,7 @@ module edg_tracker_complete
     logic [ENTRY_W-1:0]   entry;
     logic [HOST_ID_W-1:0] host;
     logic                 is_host;
+    logic                 is_eviction;
     logic                 epoch;
   } done_t;
 
@@ -131,12 +147,60 @@ module edg_tracker_complete
   assign complete_buffer_data_o.poison = ruser1_q;
   assign complete_buffer_data_o.data = rdata1_q;
 
-  // completion status per entry
+  // A write-back, or a poison write ahead of the commit's own access, is not the commit's last
+  // command. Its b goes to the sequencer instead of completing the entry.
+  logic [1:0] beat_final;
+  logic prelim_b;
+  logic b_failed;
+
+  assign b_failed = error_of(beat1_q[SIDE_B].resp) != ERR_NONE;
+  assign beat_final[SIDE_R] = 1'b1;
+  assign beat_final[SIDE_B] = !((sequencer_complete_kind_i == COMMAND_WRITEBACK) &&
+      !(entries_complete_is_eviction_i[SIDE_B] && !b_failed)) &&
+      !((sequencer_complete_kind_i == COMMAND_POISON) && !entries_complete_is_eviction_i[SIDE_B]);
+  assign prelim_b = beat1_valid_q[SIDE_B] && !beat_final[SIDE_B];
+
+  always_comb begin
+    complete_sequencer_prelim_o = '0;
+    complete_sequencer_prelim_o.valid = prelim_b;
+    complete_sequencer_prelim_o.entry[ENTRY_W-1:0] = beat1_q[SIDE_B].entry;
+  end
+
+  assign complete_sequencer_failed_o = b_failed;
+
+  // completion status per entry, the code of the first failed command of the commit
   error_e error_q[TRACKERS];
+  logic [TRACKERS-1:0] failed_q;
+  logic [1:0] error_write;
+  logic ready_quiet;
+  logic [ENTRY_W-1:0] ready_quiet_entry;
+
+  assign ready_quiet = sequencer_ready_quiet_i.valid;
+  assign ready_quiet_entry = sequencer_ready_quiet_i.entry[ENTRY_W-1:0];
+
+  for (genvar side = 0; side < 2; side++) begin : g_error_write
+    assign error_write[side] = beat1_valid_q[side] && !failed_q[beat1_q[side].entry];
+  end
 
   always_ff @(posedge clk) begin
     for (int unsigned side = 0; side < 2; side++) begin
-      if (beat1_valid_q[side]) error_q[beat1_q[side].entry] <= error_of(beat1_q[side].resp);
+      if (error_write[side]) error_q[beat1_q[side].entry] <= error_of(beat1_q[side].resp);
+    end
+    if (ready_quiet) error_q[ready_quiet_entry] <= ERR_NONE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < TRACKERS; e++) begin
+        if (prelim_b && b_failed && beat1_q[SIDE_B].entry == ENTRY_W'(e)) failed_q[e] <= 1'b1;
+        for (int unsigned side = 0; side < 2; side++) begin
+          if (beat1_valid_q[side] && beat_final[side] && beat1_q[side].entry == ENTRY_W'(e)) begin
+            failed_q[e] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -149,7 +213,7 @@ module edg_tracker_complete
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     assign complete_entries_index_o[side] = beat1_q[side].entry;
-    assign tracker_hazard_complete_o[side].valid = beat1_valid_q[side];
+    assign tracker_hazard_complete_o[side].valid = beat1_valid_q[side] && beat_final[side];
     always_comb begin
       tracker_hazard_complete_o[side].entry = '0;
       tracker_hazard_complete_o[side].entry[ENTRY_W-1:0] = beat1_q[side].entry;
@@ -160,8 +224,9 @@ module edg_tracker_complete
         done2_valid_q[side]  <= 1'b0;
         second_done2_q[side] <= 1'b0;
       end else begin
-        done2_valid_q[side]  <= beat1_valid_q[side];
-        second_done2_q[side] <= beat1_valid_q[side] && !entries_complete_first_class_i[side];
+        done2_valid_q[side]  <= beat1_valid_q[side] && beat_final[side];
+        second_done2_q[side] <= beat1_valid_q[side] && beat_final[side] &&
+            !entries_complete_first_class_i[side] && !entries_complete_is_eviction_i[side];
       end
     end
 
@@ -170,6 +235,7 @@ module edg_tracker_complete
         done2_q[side].entry <= beat1_q[side].entry;
         done2_q[side].host <= entries_complete_host_i[side];
         done2_q[side].is_host <= entries_complete_is_host_i[side];
+        done2_q[side].is_eviction <= entries_complete_is_eviction_i[side];
         done2_q[side].epoch <= entries_complete_epoch_i[side];
       end
     end
@@ -179,10 +245,64 @@ module edg_tracker_complete
     assign tracker_extent_done_o[side].epoch = done2_q[side].epoch;
     assign tracker_arbiter_second_done_o[side] = second_done2_q[side];
     assign complete_ready_push_o[side] = done2_valid_q[side] && done2_q[side].is_host;
-    assign complete_entries_log_free_o[side] = done2_valid_q[side] && !done2_q[side].is_host;
+    assign complete_entries_log_free_o[side] = done2_valid_q[side] && !done2_q[side].is_host &&
+        !done2_q[side].is_eviction;
     assign complete_entries_log_free_entry_o[side] = done2_q[side].entry;
     assign complete_ready_entry_o[side] = done2_q[side].entry;
     assign complete_ready_host_o[side] = done2_q[side].host;
+  end
+
+  // The CMP of a host commit without a command of its own joins the ready list in the cycle the
+  // hazard unit releases the commit, and the commit completes in the next cycle, when the issue
+  // register gives it up. An eviction without a command completes when its answers are in.
+  logic quiet2_valid_q;
+  logic quiet2_second_q;
+  logic [HOST_ID_W-1:0] quiet2_host_q;
+  logic quiet2_epoch_q;
+
+  assign complete_entries_index_o[SIDE_QUIET] = ready_quiet_entry;
+  assign complete_ready_push_o[SIDE_QUIET] = ready_quiet && entries_complete_is_host_i[SIDE_QUIET];
+  assign complete_ready_entry_o[SIDE_QUIET] = ready_quiet_entry;
+  assign complete_ready_host_o[SIDE_QUIET] = entries_complete_host_i[SIDE_QUIET];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet2_valid_q  <= 1'b0;
+      quiet2_second_q <= 1'b0;
+    end else begin
+      quiet2_valid_q  <= ready_quiet && entries_complete_is_host_i[SIDE_QUIET];
+      quiet2_second_q <= ready_quiet && entries_complete_is_host_i[SIDE_QUIET] &&
+          !entries_complete_first_class_i[SIDE_QUIET];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ready_quiet) begin
+      quiet2_host_q  <= entries_complete_host_i[SIDE_QUIET];
+      quiet2_epoch_q <= entries_complete_epoch_i[SIDE_QUIET];
+    end
+  end
+
+  assign tracker_hazard_complete_o[SIDE_QUIET] = sequencer_complete_quiet_i;
+  assign tracker_extent_done_o[SIDE_QUIET].valid = quiet2_valid_q;
+  assign tracker_extent_done_o[SIDE_QUIET].host = quiet2_host_q;
+  assign tracker_extent_done_o[SIDE_QUIET].epoch = quiet2_epoch_q;
+  assign tracker_arbiter_second_done_o[SIDE_QUIET] = quiet2_second_q;
+
+  // eviction entries leave at their completion, at most one in a cycle
+  logic evicted_b;
+  logic evicted_quiet;
+  logic [ENTRY_W-1:0] quiet_entry;
+
+  assign quiet_entry = sequencer_complete_quiet_i.entry[ENTRY_W-1:0];
+  assign evicted_b = done2_valid_q[SIDE_B] && done2_q[SIDE_B].is_eviction;
+  assign evicted_quiet = sequencer_complete_done_i;
+  assign complete_sequencer_evicting_o = evicted_b;
+
+  always_comb begin
+    tracker_filter_evicted_o = '0;
+    tracker_filter_evicted_o.valid = evicted_b || evicted_quiet;
+    tracker_filter_evicted_o.entry[ENTRY_W-1:0] = evicted_b ? done2_q[SIDE_B].entry : quiet_entry;
   end
 
   // An r and a b error in one cycle are counted one after the other, so the

@@ -3,6 +3,7 @@ module edg_tracker_entries
 #(
     parameter  int unsigned NUM_HOSTS = 8,
     parameter  int unsigned TRACKERS  = 192,
+    parameter  bit          COHERENT  = 1'b1,
     localparam int unsigned ENTRY_W   = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
 ) (
     input logic clk,
@@ -10,10 +11,12 @@ module edg_tracker_entries
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_entries_reserve_i,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] regs_entries_cap_i,
     input logic [TRACKER_COUNT_W-1:0] regs_entries_log_reserve_i,
+    input logic [TRACKER_COUNT_W-1:0] regs_entries_evict_reserve_i,
 
     // allocation in the pick cycle, fields from the registered grant
     output logic [NUM_HOSTS-1:0] entries_arbiter_entry_ok_o,
     output logic entries_arbiter_log_entry_ok_o,
+    output logic entries_arbiter_evict_entry_ok_o,
     output logic [ENTRY_W-1:0] entries_arbiter_free_entry_o,
     input logic arbiter_entries_alloc_i,
     input logic [REQUESTER_ID_W-1:0] arbiter_entries_alloc_requester_i,
@@ -28,6 +31,9 @@ module edg_tracker_entries
     input logic [HOST_ID_W-1:0] move_entries_free_host_i,
     input logic [1:0] complete_entries_log_free_i,
     input logic [1:0][ENTRY_W-1:0] complete_entries_log_free_entry_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input complete_t complete_entries_evicted_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // issue read port
     input logic [ENTRY_W-1:0] issue_entries_index_i,
@@ -37,18 +43,21 @@ module edg_tracker_entries
     output logic [TAG_W-1:0] entries_issue_tag_o,
     output logic entries_issue_log_o,
 
-    // completion read ports, r side then b side
-    input logic [1:0][ENTRY_W-1:0] complete_entries_index_i,
-    output logic [1:0][HOST_ID_W-1:0] entries_complete_host_o,
-    output logic [1:0] entries_complete_is_host_o,
-    output logic [1:0] entries_complete_epoch_o,
-    output logic [1:0] entries_complete_first_class_o,
-    output logic [1:0][LOG_INDEX_W-1:0] entries_complete_log_index_o,
+    // completion read ports, r side, b side, then the completion without a command
+    input logic [COMPLETE_PORTS-1:0][ENTRY_W-1:0] complete_entries_index_i,
+    output logic [COMPLETE_PORTS-1:0][HOST_ID_W-1:0] entries_complete_host_o,
+    output logic [COMPLETE_PORTS-1:0] entries_complete_is_host_o,
+    output logic [COMPLETE_PORTS-1:0] entries_complete_is_eviction_o,
+    output logic [COMPLETE_PORTS-1:0] entries_complete_epoch_o,
+    output logic [COMPLETE_PORTS-1:0] entries_complete_first_class_o,
+    output logic [COMPLETE_PORTS-1:0][LOG_INDEX_W-1:0] entries_complete_log_index_o,
 
     // response move read port
     input logic [ENTRY_W-1:0] move_entries_index_i,
     output logic [TAG_W-1:0] entries_move_tag_o,
-    output opcode_e entries_move_opcode_o
+    output opcode_e entries_move_opcode_o,
+    output logic [HOST_ID_W-1:0] entries_move_host_o,
+    output logic [DATA_SLOT_W-1:0] entries_move_slot_o
 );
 
   localparam int unsigned RECENT_ALLOCS = 3;
@@ -89,13 +98,16 @@ module edg_tracker_entries
       REQUESTER_ID_W'(NUM_HOSTS));
   assign entries_move_tag_o = entry_q[move_entries_index_i].tag;
   assign entries_move_opcode_o = entry_q[move_entries_index_i].opcode;
+  assign entries_move_host_o = entry_q[move_entries_index_i].requester[HOST_ID_W-1:0];
+  assign entries_move_slot_o = entry_q[move_entries_index_i].slot;
 
-  for (genvar side = 0; side < 2; side++) begin : g_complete_read
+  for (genvar side = 0; side < COMPLETE_PORTS; side++) begin : g_complete_read
     logic [REQUESTER_ID_W-1:0] requester;
 
     assign requester = entry_q[complete_entries_index_i[side]].requester;
     assign entries_complete_host_o[side] = requester[HOST_ID_W-1:0];
     assign entries_complete_is_host_o[side] = (requester < REQUESTER_ID_W'(NUM_HOSTS));
+    assign entries_complete_is_eviction_o[side] = (requester == REQUESTER_ID_W'(NUM_HOSTS + 1));
     assign entries_complete_epoch_o[side] = entry_q[complete_entries_index_i[side]].epoch;
     assign entries_complete_first_class_o[side] =
         entry_q[complete_entries_index_i[side]].first_class;
@@ -142,7 +154,9 @@ module edg_tracker_entries
     for (int unsigned e = 0; e < TRACKERS; e++) begin
       release_set[e] = (move_entries_free_i && move_entries_free_entry_i == ENTRY_W'(e)) ||
           (complete_entries_log_free_i[0] && complete_entries_log_free_entry_i[0] == ENTRY_W'(e)) ||
-          (complete_entries_log_free_i[1] && complete_entries_log_free_entry_i[1] == ENTRY_W'(e));
+          (complete_entries_log_free_i[1] && complete_entries_log_free_entry_i[1] == ENTRY_W'(e)) ||
+          (complete_entries_evicted_i.valid &&
+           complete_entries_evicted_i.entry == TRACKER_ID_W'(e));
       offer_take[e] = offer_load && pool_first == ENTRY_W'(e);
     end
   end
@@ -197,8 +211,15 @@ module edg_tracker_entries
   logic [SUM_W-1:0] shared_size_q;
   logic [SUM_W-1:0] reserve_sum;
 
+  // EVICT_RESERVE 0 counts as 1, and only where the filter is built
+  logic [TRACKER_COUNT_W-1:0] evict_reserve;
+
+  assign evict_reserve = (regs_entries_evict_reserve_i == '0) ? TRACKER_COUNT_W'(1) :
+      regs_entries_evict_reserve_i;
+
   always_comb begin
     reserve_sum = SUM_W'(regs_entries_log_reserve_i);
+    if (COHERENT) reserve_sum = reserve_sum + SUM_W'(evict_reserve);
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       reserve_sum = reserve_sum + SUM_W'(regs_entries_reserve_i[h]);
     end
@@ -329,5 +350,42 @@ module edg_tracker_entries
   end
 
   assign entries_arbiter_log_entry_ok_o = log_entry_ok_q;
+
+  // eviction requester use, judged against its reserve alone
+  if (COHERENT) begin : g_evict
+    logic [TRACKER_COUNT_W-1:0] evict_used_q;
+    logic [TRACKER_COUNT_W-1:0] evict_used_kept;
+    logic [TRACKER_COUNT_W-1:0] evict_used_taken;
+    logic evict_alloc;
+    logic evict_free;
+    logic evict_entry_ok_q;
+
+    assign evict_alloc = arbiter_entries_alloc_i &&
+        (arbiter_entries_alloc_requester_i == REQUESTER_ID_W'(NUM_HOSTS + 1));
+    assign evict_free = complete_entries_evicted_i.valid;
+    assign evict_used_kept = evict_used_q - TRACKER_COUNT_W'(evict_free);
+    assign evict_used_taken = evict_used_kept + 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        evict_used_q <= '0;
+      end else if (evict_alloc || evict_free) begin
+        evict_used_q <= evict_alloc ? evict_used_taken : evict_used_kept;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        evict_entry_ok_q <= 1'b0;
+      end else begin
+        evict_entry_ok_q <= offer_next_valid &&
+            ((evict_alloc ? evict_used_taken : evict_used_kept) < evict_reserve);
+      end
+    end
+
+    assign entries_arbiter_evict_entry_ok_o = evict_entry_ok_q;
+  end else begin : g_no_evict
+    assign entries_arbiter_evict_entry_ok_o = 1'b0;
+  end
 
 endmodule

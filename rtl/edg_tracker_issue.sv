@@ -8,9 +8,12 @@ module edg_tracker_issue
     input logic clk,
     input logic rst_n,
 
-    // issue queue of the hazard unit
-    input  issue_t hazard_tracker_issue_i,
-    output logic   tracker_hazard_issue_ready_o,
+    // commands taken in this cycle, from the hazard unit or the snoop sequencer
+    input  issue_t                        sequencer_issue_command_i,
+    input  command_kind_e                 sequencer_issue_kind_i,
+    input  logic          [HOST_ID_W-1:0] sequencer_issue_owner_i,
+    input  logic                          sequencer_issue_slot_i,
+    output logic                          issue_sequencer_ready_o,
 
     // entry fields
     output logic [ENTRY_W-1:0] issue_entries_index_o,
@@ -63,6 +66,7 @@ module edg_tracker_issue
     logic [POOL_LINE_W-1:0] line;
     logic [SOURCES-1:0]     source;
     logic                   masked;
+    logic                   poison;
   } stage_t;
 
   typedef struct packed {
@@ -80,8 +84,8 @@ module edg_tracker_issue
   logic issue_ready_q;
   logic issue_accept;
 
-  assign issue_accept = hazard_tracker_issue_i.valid && issue_ready_q;
-  assign issue_entries_index_o = hazard_tracker_issue_i.entry[ENTRY_W-1:0];
+  assign issue_accept = sequencer_issue_command_i.valid;
+  assign issue_entries_index_o = sequencer_issue_command_i.entry[ENTRY_W-1:0];
 
   // s1, entry fields read at accept
   logic [2:1] stage_valid_q;
@@ -89,12 +93,24 @@ module edg_tracker_issue
   logic [SOURCES-1:0] accept_source;
   logic log_write1_q;
   logic [LOG_INDEX_W-1:0] log_index1_q;
+  logic accept_own;
+  logic accept_writeback;
+  logic accept_write;
+  logic accept_bank;
+
+  // a write-back takes the owner's line from its owner slot, a poison write takes no data
+  assign accept_own = sequencer_issue_kind_i == COMMAND_OWN;
+  assign accept_writeback = sequencer_issue_kind_i == COMMAND_WRITEBACK;
+  assign accept_write = !accept_own || !((entries_issue_opcode_i == OP_RD) ||
+      (entries_issue_opcode_i == OP_RDS) || (entries_issue_opcode_i == OP_RDO));
+  assign accept_bank = accept_writeback || (accept_own && accept_write && !entries_issue_log_i);
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      accept_source[h] = !entries_issue_log_i && (entries_issue_host_i == HOST_ID_W'(h));
+      accept_source[h] = accept_writeback ? (sequencer_issue_owner_i == HOST_ID_W'(h)) :
+          accept_own && !entries_issue_log_i && (entries_issue_host_i == HOST_ID_W'(h));
     end
-    accept_source[LOG_SOURCE] = entries_issue_log_i;
+    accept_source[LOG_SOURCE] = accept_own && entries_issue_log_i;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,10 +125,11 @@ module edg_tracker_issue
 
   always_ff @(posedge clk) begin
     if (issue_accept) begin
-      stage_q[1].write  <= (entries_issue_opcode_i != OP_RD);
-      stage_q[1].masked <= (entries_issue_opcode_i == OP_WRM);
-      stage_q[1].entry  <= hazard_tracker_issue_i.entry[ENTRY_W-1:0];
-      stage_q[1].line   <= hazard_tracker_issue_i.line;
+      stage_q[1].write  <= accept_write;
+      stage_q[1].masked <= accept_own && (entries_issue_opcode_i == OP_WRM);
+      stage_q[1].poison <= sequencer_issue_kind_i == COMMAND_POISON;
+      stage_q[1].entry  <= sequencer_issue_command_i.entry[ENTRY_W-1:0];
+      stage_q[1].line   <= sequencer_issue_command_i.line;
       stage_q[1].source <= accept_source;
       log_index1_q      <= {entries_issue_slot_i, entries_issue_tag_i};
     end
@@ -122,10 +139,12 @@ module edg_tracker_issue
   // The bank read goes out in the accept cycle and its data returns in s2, where the
   // command enters its skid. The trace ring answers one cycle after its read, so a
   // spill line is asked for in s1 and arrives in s2 beside the bank data.
-  assign tracker_ingress_wdata_read_o.valid = issue_accept && (entries_issue_opcode_i != OP_RD) &&
-      !entries_issue_log_i;
-  assign tracker_ingress_wdata_read_o.host = entries_issue_host_i;
-  assign tracker_ingress_wdata_read_o.slot = entries_issue_slot_i;
+  assign tracker_ingress_wdata_read_o.valid = issue_accept && accept_bank;
+  assign tracker_ingress_wdata_read_o.host = accept_writeback ? sequencer_issue_owner_i :
+      entries_issue_host_i;
+  assign tracker_ingress_wdata_read_o.owner = accept_writeback;
+  assign tracker_ingress_wdata_read_o.slot = accept_writeback ?
+      DATA_SLOT_W'(sequencer_issue_slot_i) : entries_issue_slot_i;
   assign tracker_log_wdata_read_o.valid = log_write1_q;
   assign tracker_log_wdata_read_o.index = log_index1_q;
 
@@ -148,7 +167,7 @@ module edg_tracker_issue
   assign command2.write = stage_q[2].write;
   assign command2.entry = stage_q[2].entry;
   assign command2.line = stage_q[2].line;
-  assign beat2.poison = bank_data.poison;
+  assign beat2.poison = bank_data.poison || stage_q[2].poison;
   assign beat2.strobe = stage_q[2].masked ? bank_data.mask : '1;
   assign beat2.data = bank_data.data;
 
@@ -251,6 +270,6 @@ module edg_tracker_issue
     end
   end
 
-  assign tracker_hazard_issue_ready_o = issue_ready_q;
+  assign issue_sequencer_ready_o = issue_ready_q;
 
 endmodule

@@ -8,10 +8,14 @@ module edg_tracker_ready
     input logic clk,
     input logic rst_n,
 
-    // entries completed at memory, r side then b side
-    input logic [1:0]                complete_ready_push_i,
-    input logic [1:0][  ENTRY_W-1:0] complete_ready_entry_i,
-    input logic [1:0][HOST_ID_W-1:0] complete_ready_host_i,
+    // entries completed: r side, b side, and commits without a command of their own
+    input logic [COMPLETE_PORTS-1:0]                complete_ready_push_i,
+    input logic [COMPLETE_PORTS-1:0][  ENTRY_W-1:0] complete_ready_entry_i,
+    input logic [COMPLETE_PORTS-1:0][HOST_ID_W-1:0] complete_ready_host_i,
+
+    // snoops made ready by commits, one per host
+    input  snoop_t [NUM_HOSTS-1:0] sequencer_ready_snoop_i,
+    output logic   [NUM_HOSTS-1:0] ready_sequencer_snoop_room_o,
 
     // read-data buffer read port
     output logic                 ready_buffer_read_o,
@@ -19,10 +23,11 @@ module edg_tracker_ready
     input  rdata_t               buffer_ready_data_i,
 
     // entry fields and status of the moved entry
-    output logic    [ENTRY_W-1:0] move_entries_index_o,
-    input  logic    [  TAG_W-1:0] entries_move_tag_i,
-    input  opcode_e               entries_move_opcode_i,
-    input  error_e                complete_move_error_i,
+    output logic    [    ENTRY_W-1:0] move_entries_index_o,
+    input  logic    [      TAG_W-1:0] entries_move_tag_i,
+    input  opcode_e                   entries_move_opcode_i,
+    input  logic    [HOST_LINE_W-1:0] entries_move_line_i,
+    input  error_e                    complete_move_error_i,
 
     // entry release
     output logic                 move_entries_free_o,
@@ -32,12 +37,27 @@ module edg_tracker_ready
     // staging queues
     output response_t                 tracker_response_o,
     output logic      [HOST_ID_W-1:0] tracker_response_host_o,
-    input  logic      [NUM_HOSTS-1:0] response_tracker_credit_i
+    input  logic      [NUM_HOSTS-1:0] response_tracker_credit_i,
+
+    // snoops listed or moving, per host
+    output logic [NUM_HOSTS-1:0] ready_snoop_held_o
 );
 
-  localparam int unsigned SIDE_R = 0;
-  localparam int unsigned SIDE_B = 1;
   localparam int unsigned STAGING_CREDIT_W = $clog2(STAGING_DEPTH + 1);
+  localparam int unsigned SNOOP_NODES = 4;
+  localparam int unsigned ORDER_W = $clog2(TRACKERS + 1);
+  localparam int unsigned PUSH_COUNT_W = $clog2(COMPLETE_PORTS + 1);
+  localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_NODES + 1);
+
+  // A snoop waits in its host's snoop queue with the count of responses that
+  // had joined the host's list before it. It moves once that many responses
+  // have left the list, ahead of every later one.
+  typedef struct packed {
+    logic [ORDER_W-1:0]      mark;
+    logic [TRACKER_ID_W-1:0] entry;
+    snoop_e                  kind;
+    snoop_answer_t           answer;
+  } snoop_node_t;
 
   // Lists linked through the entries. The second entry of each list is held
   // in its own register, so a pop loads the head without reading the links
@@ -49,18 +69,32 @@ module edg_tracker_ready
   logic [NUM_HOSTS-1:0] listed_q;
   logic [NUM_HOSTS-1:0] deep_q;
 
+  // response order counts
+  logic [NUM_HOSTS-1:0][ORDER_W-1:0] pushed_q;
+  logic [NUM_HOSTS-1:0][ORDER_W-1:0] popped_q;
+
+  // snoop queues
+  logic [NUM_HOSTS-1:0][SNOOP_COUNT_W-1:0] snoop_count;
+  logic [NUM_HOSTS-1:0] snoop_listed;
+  logic [NUM_HOSTS-1:0] snoop_due;
+  logic [NUM_HOSTS-1:0] snoop_pop;
+  snoop_node_t [NUM_HOSTS-1:0] snoop_head;
+
   // host pick
   logic [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] credit_q;
   logic [NUM_HOSTS-1:0] credit_nonzero_q;
   logic [NUM_HOSTS-1:0] pick_request;
   logic [NUM_HOSTS-1:0] pick_grant;
+  logic pick_any;
+  logic pick_snoop;
   logic pick_valid;
   logic [ENTRY_W-1:0] pick_entry;
   logic [HOST_ID_W-1:0] pick_host;
+  snoop_node_t pick_node;
 
   // A credit pulse is usable in the cycle it arrives, which shortens the
   // staging loop by one cycle.
-  assign pick_request = listed_q & (credit_nonzero_q | response_tracker_credit_i);
+  assign pick_request = (listed_q | snoop_listed) & (credit_nonzero_q | response_tracker_credit_i);
 
   edg_rr_arbiter #(
       .WIDTH(NUM_HOSTS)
@@ -70,16 +104,22 @@ module edg_tracker_ready
       .request_i    (pick_request),
       .advance_i    (1'b1),
       .grant_o      (pick_grant),
-      .grant_valid_o(pick_valid)
+      .grant_valid_o(pick_any)
   );
+
+  assign snoop_pop  = pick_grant & snoop_due;
+  assign pick_snoop = |snoop_pop;
+  assign pick_valid = pick_any && !pick_snoop;
 
   always_comb begin
     pick_entry = '0;
     pick_host  = '0;
+    pick_node  = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       if (pick_grant[h]) begin
         pick_entry = pick_entry | head_q[h];
         pick_host  = pick_host | HOST_ID_W'(h);
+        pick_node  = pick_node | snoop_head[h];
       end
     end
   end
@@ -102,22 +142,20 @@ module edg_tracker_ready
     end
   end
 
-  // list update: pop the picked head, then append up to two entries
-  logic [NUM_HOSTS-1:0] host_push_r;
-  logic [NUM_HOSTS-1:0] host_push_b;
+  // list update: pop the picked head, then append the entries of this cycle
+  logic [NUM_HOSTS-1:0][COMPLETE_PORTS-1:0] host_push;
   logic [NUM_HOSTS-1:0] host_pop;
   logic [NUM_HOSTS-1:0] host_keeps;
-  logic [1:0] link_write;
-  logic [1:0][ENTRY_W-1:0] link_address;
-  logic [1:0][ENTRY_W-1:0] link_data;
+  logic [COMPLETE_PORTS-1:0] link_write;
+  logic [COMPLETE_PORTS-1:0][ENTRY_W-1:0] link_address;
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_list
     localparam int unsigned HOST = h;
 
+    logic [PUSH_COUNT_W-1:0] appended;
     logic [ENTRY_W-1:0] first_entry;
+    logic [ENTRY_W-1:0] next_entry;
     logic [ENTRY_W-1:0] last_entry;
-    logic appended;
-    logic appended_both;
     logic [ENTRY_W-1:0] third_entry;
     logic third_valid;
     logic [ENTRY_W-1:0] kept_first;
@@ -125,17 +163,28 @@ module edg_tracker_ready
     logic [ENTRY_W-1:0] kept_second;
     logic kept_second_valid;
 
-    assign host_push_r[h] = complete_ready_push_i[SIDE_R] &&
-        (complete_ready_host_i[SIDE_R] == HOST_ID_W'(HOST));
-    assign host_push_b[h] = complete_ready_push_i[SIDE_B] &&
-        (complete_ready_host_i[SIDE_B] == HOST_ID_W'(HOST));
-    assign host_pop[h] = pick_grant[h];
-    assign appended = host_push_r[h] || host_push_b[h];
-    assign appended_both = host_push_r[h] && host_push_b[h];
-    assign first_entry = host_push_r[h] ? complete_ready_entry_i[SIDE_R] :
-        complete_ready_entry_i[SIDE_B];
-    assign last_entry = host_push_b[h] ? complete_ready_entry_i[SIDE_B] :
-        complete_ready_entry_i[SIDE_R];
+    for (genvar port = 0; port < COMPLETE_PORTS; port++) begin : g_port
+      assign host_push[h][port] = complete_ready_push_i[port] &&
+          (complete_ready_host_i[port] == HOST_ID_W'(HOST));
+    end
+
+    assign host_pop[h] = pick_grant[h] && !snoop_due[h];
+
+    // first, second and last entry appended, in port order
+    always_comb begin
+      appended = '0;
+      first_entry = '0;
+      next_entry = '0;
+      last_entry = '0;
+      for (int unsigned port = 0; port < COMPLETE_PORTS; port++) begin
+        if (host_push[h][port]) begin
+          if (appended == '0) first_entry = complete_ready_entry_i[port];
+          if (appended == PUSH_COUNT_W'(1)) next_entry = complete_ready_entry_i[port];
+          last_entry = complete_ready_entry_i[port];
+          appended   = appended + 1'b1;
+        end
+      end
+    end
 
     // The third entry is read from the second register alone, so this read
     // runs beside the host pick. A link written this cycle behind the tail is
@@ -164,104 +213,178 @@ module edg_tracker_ready
       if (!rst_n) begin
         listed_q[h] <= 1'b0;
         deep_q[h]   <= 1'b0;
-      end else if (appended || host_pop[h]) begin
-        listed_q[h] <= appended || kept_first_valid;
-        deep_q[h]   <= kept_second_valid || (kept_first_valid && appended) || appended_both;
+      end else if ((appended != '0) || host_pop[h]) begin
+        listed_q[h] <= (appended != '0) || kept_first_valid;
+        deep_q[h] <= kept_second_valid || (kept_first_valid && (appended != '0)) ||
+            (appended > PUSH_COUNT_W'(1));
       end
     end
 
     always_ff @(posedge clk) begin
-      if (appended) tail_q[h] <= last_entry;
-      if (appended || host_pop[h]) begin
+      if (appended != '0) tail_q[h] <= last_entry;
+      if ((appended != '0) || host_pop[h]) begin
         head_q[h] <= kept_first_valid ? kept_first : first_entry;
         if (kept_first_valid) second_q[h] <= kept_second_valid ? kept_second : first_entry;
-        else second_q[h] <= last_entry;
+        else second_q[h] <= next_entry;
+      end
+    end
+
+    // order counts
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pushed_q[h] <= '0;
+        popped_q[h] <= '0;
+      end else begin
+        if (appended != '0) pushed_q[h] <= pushed_q[h] + ORDER_W'(appended);
+        if (host_pop[h]) popped_q[h] <= popped_q[h] + 1'b1;
+      end
+    end
+
+    // snoop queue, its marks count the responses of this cycle as ahead
+    snoop_node_t snoop_push_node;
+
+    assign snoop_push_node.mark   = pushed_q[h] + ORDER_W'(appended);
+    assign snoop_push_node.entry  = sequencer_ready_snoop_i[h].entry;
+    assign snoop_push_node.kind   = sequencer_ready_snoop_i[h].kind;
+    assign snoop_push_node.answer = sequencer_ready_snoop_i[h].answer;
+
+    edg_fifo #(
+        .WIDTH($bits(snoop_node_t)),
+        .DEPTH(SNOOP_NODES)
+    ) u_snoops (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .push_i     (sequencer_ready_snoop_i[h].valid),
+        .push_data_i(snoop_push_node),
+        .pop_i      (snoop_pop[h]),
+        .head_o     (snoop_head[h]),
+        // verilator lint_off PINCONNECTEMPTY
+        // the count tells both
+        .empty_o    (),
+        .full_o     (),
+        // verilator lint_on PINCONNECTEMPTY
+        .count_o    (snoop_count[h])
+    );
+
+    assign snoop_listed[h] = (snoop_count[h] != '0);
+    assign snoop_due[h] = snoop_listed[h] && (snoop_head[h].mark == popped_q[h]);
+    assign ready_sequencer_snoop_room_o[h] = (snoop_count[h] != SNOOP_COUNT_W'(SNOOP_NODES));
+  end
+
+  // One link per pushed entry: behind the nearest earlier push of its host in
+  // this cycle, else behind its list tail when the list keeps an entry.
+  logic [COMPLETE_PORTS-1:0] behind_push;
+
+  always_comb begin
+    for (int unsigned port = 0; port < COMPLETE_PORTS; port++) begin
+      behind_push[port]  = 1'b0;
+      link_address[port] = '0;
+      link_write[port]   = 1'b0;
+      for (int unsigned earlier = 0; earlier < port; earlier++) begin
+        if (complete_ready_push_i[earlier] &&
+            complete_ready_host_i[earlier] == complete_ready_host_i[port]) begin
+          behind_push[port]  = 1'b1;
+          link_address[port] = complete_ready_entry_i[earlier];
+        end
+      end
+      if (complete_ready_push_i[port]) begin
+        if (behind_push[port]) begin
+          link_write[port] = 1'b1;
+        end else begin
+          for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+            if (host_push[h][port] && host_keeps[h]) begin
+              link_write[port]   = 1'b1;
+              link_address[port] = tail_q[h];
+            end
+          end
+        end
       end
     end
   end
 
-  // Two links at most per cycle: the r push behind its list tail, and the
-  // b push behind the r push when both go to one host, else behind its tail.
-  logic [ENTRY_W-1:0] tail_r;
-  logic [ENTRY_W-1:0] tail_b;
-
-  always_comb begin
-    tail_r = '0;
-    tail_b = '0;
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      if (host_push_r[h]) tail_r = tail_r | tail_q[h];
-      if (host_push_b[h]) tail_b = tail_b | tail_q[h];
-    end
-  end
-
-  always_comb begin
-    link_write[SIDE_R] = |(host_push_r & host_keeps);
-    link_address[SIDE_R] = tail_r;
-    link_data[SIDE_R] = complete_ready_entry_i[SIDE_R];
-    if (|(host_push_r & host_push_b)) begin
-      link_write[SIDE_B]   = 1'b1;
-      link_address[SIDE_B] = complete_ready_entry_i[SIDE_R];
-    end else begin
-      link_write[SIDE_B]   = |(host_push_b & host_keeps);
-      link_address[SIDE_B] = tail_b;
-    end
-    link_data[SIDE_B] = complete_ready_entry_i[SIDE_B];
-  end
-
   always_ff @(posedge clk) begin
-    for (int unsigned side = 0; side < 2; side++) begin
-      if (link_write[side]) next_q[link_address[side]] <= link_data[side];
+    for (int unsigned port = 0; port < COMPLETE_PORTS; port++) begin
+      if (link_write[port]) next_q[link_address[port]] <= complete_ready_entry_i[port];
     end
   end
 
   // m1, buffer read and entry fields
   logic move1_valid_q;
+  logic move1_snoop_q;
   logic [ENTRY_W-1:0] move1_entry_q;
   logic [HOST_ID_W-1:0] move1_host_q;
+  snoop_e move1_kind_q;
+  snoop_answer_t move1_answer_q;
 
   assign ready_buffer_read_o = pick_valid;
   assign ready_buffer_address_o = pick_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) move1_valid_q <= 1'b0;
-    else move1_valid_q <= pick_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      move1_entry_q <= pick_entry;
-      move1_host_q  <= pick_host;
+    if (!rst_n) begin
+      move1_valid_q <= 1'b0;
+      move1_snoop_q <= 1'b0;
+    end else begin
+      move1_valid_q <= pick_valid;
+      move1_snoop_q <= pick_snoop;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (pick_any) begin
+      move1_entry_q <= pick_snoop ? ENTRY_W'(pick_node.entry) : pick_entry;
+      move1_host_q  <= pick_host;
+    end
+    if (pick_snoop) begin
+      move1_kind_q   <= pick_node.kind;
+      move1_answer_q <= pick_node.answer;
+    end
+  end
+
+  // a snoop move reads the entry's fields and frees nothing
   assign move_entries_index_o = move1_entry_q;
   assign move_entries_free_o = move1_valid_q;
   assign move_entries_free_entry_o = move1_entry_q;
   assign move_entries_free_host_o = move1_host_q;
 
-  // m2, registered response
+  // m2, registered response or snoop
   logic response_valid_q;
   rsp_opcode_e response_opcode_q;
   logic [TAG_W-1:0] response_tag_q;
   error_e response_error_q;
   rdata_t response_data_q;
   logic [HOST_ID_W-1:0] response_host_q;
+  logic [HOST_LINE_W-1:0] response_line_q;
+  logic [TRACKER_ID_W-1:0] response_snoop_entry_q;
+  snoop_answer_t response_answer_q;
+  logic move1_reads;
+
+  assign move1_reads = (entries_move_opcode_i == OP_RD) || (entries_move_opcode_i == OP_RDS) ||
+      (entries_move_opcode_i == OP_RDO);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) response_valid_q <= 1'b0;
-    else response_valid_q <= move1_valid_q;
+    else response_valid_q <= move1_valid_q || move1_snoop_q;
   end
 
   always_ff @(posedge clk) begin
-    if (move1_valid_q) begin
+    if (move1_valid_q || move1_snoop_q) begin
       response_host_q <= move1_host_q;
       response_tag_q <= entries_move_tag_i;
-      response_error_q <= complete_move_error_i;
       response_data_q.data <= buffer_ready_data_i.data;
       response_data_q.poison <= 1'b0;
-      if (complete_move_error_i != ERR_NONE) begin
+      response_error_q <= ERR_NONE;
+      response_line_q <= '0;
+      response_snoop_entry_q <= '0;
+      response_answer_q <= '0;
+      if (move1_snoop_q) begin
+        response_opcode_q <= (move1_kind_q == SNOOP_DATA) ? RSP_SNP_DATA : RSP_SNP_INV;
+        response_line_q <= entries_move_line_i;
+        response_snoop_entry_q <= TRACKER_ID_W'(move1_entry_q);
+        response_answer_q <= move1_answer_q;
+      end else if (complete_move_error_i != ERR_NONE) begin
         response_opcode_q <= RSP_ERR;
-      end else if (entries_move_opcode_i == OP_RD) begin
+        response_error_q  <= complete_move_error_i;
+      end else if (move1_reads) begin
         response_opcode_q <= RSP_DATA;
         response_data_q.poison <= buffer_ready_data_i.poison;
       end else begin
@@ -276,6 +399,24 @@ module edg_tracker_ready
   assign tracker_response_o.error = response_error_q;
   assign tracker_response_o.poison = response_data_q.poison;
   assign tracker_response_o.data = response_data_q.data;
+  assign tracker_response_o.line = response_line_q;
+  assign tracker_response_o.snoop_entry = response_snoop_entry_q;
+  assign tracker_response_o.answer = response_answer_q;
   assign tracker_response_host_o = response_host_q;
+
+  // A snoop keeps its host from a restart until it has reached staging, because a snoop
+  // listed before the fatal cycle would otherwise leave for the restarted host.
+  logic response_snoop;
+
+  assign response_snoop = response_valid_q &&
+      ((response_opcode_q == RSP_SNP_INV) || (response_opcode_q == RSP_SNP_DATA));
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      ready_snoop_held_o[h] = snoop_listed[h] ||
+          (move1_snoop_q && (move1_host_q == HOST_ID_W'(h))) ||
+          (response_snoop && (response_host_q == HOST_ID_W'(h)));
+    end
+  end
 
 endmodule

@@ -11,7 +11,7 @@ module edg_hazard_sva
     input logic      [    POOL_LINE_W-1:0]              arbiter_hazard_grant_line_i,
     input logic                                         pipe_match_h1,
     input logic                                         order_turn,
-    input complete_t [                1:0]              tracker_hazard_complete_i,
+    input complete_t [ COMPLETE_PORTS-1:0]              tracker_hazard_complete_i,
     input issue_t                                       hazard_tracker_issue_o,
     input logic                                         tracker_hazard_issue_ready_i,
     input logic      [       TRACKERS-1:0]              entry_valid_q,
@@ -26,12 +26,16 @@ module edg_hazard_sva
     input logic      [   TRACKER_ID_W-1:0]              request_h2_entry_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [       TRACKERS-1:0]              predecessor_h2_q,
-    input logic      [                1:0]              woken_valid_q,
-    input logic      [                1:0][INDEX_W-1:0] woken_entry_q,
+    input logic      [ COMPLETE_PORTS-1:0]              woken_valid_q,
+    input logic      [ COMPLETE_PORTS-1:0][INDEX_W-1:0] woken_entry_q,
     input logic                                         order_valid,
     input logic      [        INDEX_W-1:0]              order_tail,
-    input logic      [                1:0]              wake_link_valid,
-    input logic      [                1:0][INDEX_W-1:0] wake_link_index,
+    input logic                                         plan_h3_valid_q,
+    input logic      [        INDEX_W-1:0]              plan_h3_entry_q,
+    input logic      [        INDEX_W-1:0]              h2_link_index,
+    input logic      [ COMPLETE_PORTS-1:0]              wake_link_valid,
+    input logic      [ COMPLETE_PORTS-1:0][INDEX_W-1:0] wake_link_index,
+    input complete_t                                    hazard_tracker_release_o,
     input logic                                         arbiter_hazard_grant_strict_i,
     input logic      [       TRACKERS-1:0]              predecessor_h1,
     input logic                                         request_h2_strict_q,
@@ -68,7 +72,7 @@ module edg_hazard_sva
     complete_hit = '0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       issue_hit[i] = issue_fire && (hazard_tracker_issue_o.entry == TRACKER_ID_W'(i));
-      for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
         if (tracker_hazard_complete_i[k].valid &&
             (tracker_hazard_complete_i[k].entry == TRACKER_ID_W'(i))) begin
           complete_hit[i] = 1'b1;
@@ -132,7 +136,7 @@ module edg_hazard_sva
   // a grant in H1 meets the completion of an entry of its own line
   always_comb begin
     grant_meets_completion = 1'b0;
-    for (int unsigned k = 0; k < 2; k++) begin
+    for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
       if (arbiter_hazard_grant_valid_i && tracker_hazard_complete_i[k].valid &&
           (entry_line_q[tracker_hazard_complete_i[k].entry[INDEX_W-1:0]] ==
            arbiter_hazard_grant_line_i)) begin
@@ -144,7 +148,7 @@ module edg_hazard_sva
   // a grant in H1 names the line of an entry whose wake is registered
   always_comb begin
     grant_meets_wake = 1'b0;
-    for (int unsigned k = 0; k < 2; k++) begin
+    for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
       if (arbiter_hazard_grant_valid_i && woken_valid_q[k] &&
           (entry_line_q[woken_entry_q[k]] == arbiter_hazard_grant_line_i)) begin
         grant_meets_wake = 1'b1;
@@ -156,7 +160,7 @@ module edg_hazard_sva
   always_comb begin
     woken_linked = 1'b0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
         if (woken_valid_q[k] && successor_valid_q[i] && (successor_entry_q[i] == woken_entry_q[k])) begin
           woken_linked = 1'b1;
         end
@@ -231,27 +235,32 @@ module edg_hazard_sva
     arbiter_hazard_grant_valid_i |->
       !entry_valid_q[arbiter_hazard_grant_entry_i[INDEX_W-1:0]]);
 
-  a_complete_range :
-  assert property (@(posedge clk) disable iff (checker_off)
-    (!tracker_hazard_complete_i[0].valid ||
-     (TRACKER_COUNT_W'(tracker_hazard_complete_i[0].entry) < TRACKER_COUNT_W'(TRACKERS))) &&
-    (!tracker_hazard_complete_i[1].valid ||
-     (TRACKER_COUNT_W'(tracker_hazard_complete_i[1].entry) < TRACKER_COUNT_W'(TRACKERS))));
+  // a commit without a command of its own may complete in the cycle the tracker takes it
+  for (genvar k = 0; k < COMPLETE_PORTS; k++) begin : g_complete
+    a_complete_range :
+    assert property (@(posedge clk) disable iff (checker_off)
+      tracker_hazard_complete_i[k].valid |->
+        (TRACKER_COUNT_W'(tracker_hazard_complete_i[k].entry) < TRACKER_COUNT_W'(TRACKERS)));
 
-  a_complete_distinct :
-  assert property (@(posedge clk) disable iff (checker_off)
-    tracker_hazard_complete_i[0].valid && tracker_hazard_complete_i[1].valid |->
-      (tracker_hazard_complete_i[0].entry != tracker_hazard_complete_i[1].entry));
+    a_complete_issued :
+    assert property (@(posedge clk) disable iff (checker_off)
+      tracker_hazard_complete_i[k].valid |->
+        issued_q[tracker_hazard_complete_i[k].entry[INDEX_W-1:0]] ||
+        ((k == COMPLETE_QUIET) && issue_hit[tracker_hazard_complete_i[k].entry[INDEX_W-1:0]]));
 
-  a_complete_issued_0 :
-  assert property (@(posedge clk) disable iff (checker_off)
-    tracker_hazard_complete_i[0].valid |->
-      issued_q[tracker_hazard_complete_i[0].entry[INDEX_W-1:0]]);
+    for (genvar j = k + 1; j < COMPLETE_PORTS; j++) begin : g_other
+      a_complete_distinct :
+      assert property (@(posedge clk) disable iff (checker_off)
+        tracker_hazard_complete_i[k].valid && tracker_hazard_complete_i[j].valid |->
+          (tracker_hazard_complete_i[k].entry != tracker_hazard_complete_i[j].entry));
+    end
+  end
 
-  a_complete_issued_1 :
+  // the release names the entry that the issue register shows next
+  a_release_issue :
   assert property (@(posedge clk) disable iff (checker_off)
-    tracker_hazard_complete_i[1].valid |->
-      issued_q[tracker_hazard_complete_i[1].entry[INDEX_W-1:0]]);
+    hazard_tracker_release_o.valid |=> hazard_tracker_issue_o.valid &&
+      hazard_tracker_issue_o.entry == $past(hazard_tracker_release_o.entry));
 
   // strict entries never chain, because the capture rule keeps their lines out of flight
   a_strict_no_predecessor :
@@ -297,24 +306,32 @@ module edg_hazard_sva
     ((entry_youngest_q | entry_waiting_q | issued_q) & ~entry_valid_q) == '0);
 
   // registered wakes
-  a_woken_waiting :
-  assert property (@(posedge clk) disable iff (checker_off)
-    (!woken_valid_q[0] || (entry_valid_q[woken_entry_q[0]] && entry_waiting_q[woken_entry_q[0]])) &&
-    (!woken_valid_q[1] || (entry_valid_q[woken_entry_q[1]] && entry_waiting_q[woken_entry_q[1]])));
+  for (genvar k = 0; k < COMPLETE_PORTS; k++) begin : g_woken
+    a_woken_waiting :
+    assert property (@(posedge clk) disable iff (checker_off)
+      woken_valid_q[k] |-> entry_valid_q[woken_entry_q[k]] && entry_waiting_q[woken_entry_q[k]]);
 
-  a_woken_distinct :
+    for (genvar j = k + 1; j < COMPLETE_PORTS; j++) begin : g_other
+      a_woken_distinct :
+      assert property (@(posedge clk) disable iff (checker_off)
+        woken_valid_q[k] && woken_valid_q[j] |-> (woken_entry_q[k] != woken_entry_q[j]));
+    end
+
+    a_link_writes_apart :
+    assert property (@(posedge clk) disable iff (checker_off)
+      wake_link_valid[k] |->
+        !(request_h2_valid_q && (order_valid || plan_h3_valid_q) &&
+          (wake_link_index[k] == h2_link_index)) &&
+        !(plan_h3_valid_q && order_valid && (wake_link_index[k] == order_tail)));
+  end
+
+  // a coherent commit in H3 is listed, never chained
+  a_plan_entry_ready :
   assert property (@(posedge clk) disable iff (checker_off)
-    woken_valid_q[0] && woken_valid_q[1] |-> (woken_entry_q[0] != woken_entry_q[1]));
+    plan_h3_valid_q |-> entry_valid_q[plan_h3_entry_q] && !entry_waiting_q[plan_h3_entry_q]);
 
   a_woken_unlinked :
   assert property (@(posedge clk) disable iff (checker_off) !woken_linked);
-
-  // lists
-  a_link_writes_apart :
-  assert property (@(posedge clk) disable iff (checker_off)
-    request_h2_valid_q && order_valid |->
-      !(wake_link_valid[0] && (wake_link_index[0] == order_tail)) &&
-      !(wake_link_valid[1] && (wake_link_index[1] == order_tail)));
 
   // issue
   a_issue_valid_entry :
@@ -402,8 +419,12 @@ bind edg_hazard edg_hazard_sva #(
     .woken_entry_q                (woken_entry_q),
     .order_valid                  (order_valid),
     .order_tail                   (order_tail),
+    .plan_h3_valid_q              (plan_h3_valid_q),
+    .plan_h3_entry_q              (plan_h3_entry_q),
+    .h2_link_index                (h2_link_index),
     .wake_link_valid              (wake_link_valid),
     .wake_link_index              (wake_link_index),
+    .hazard_tracker_release_o     (hazard_tracker_release_o),
     .arbiter_hazard_grant_strict_i(arbiter_hazard_grant_i.strict),
     .predecessor_h1               (predecessor_h1),
     .request_h2_strict_q          (request_h2_strict_q),

@@ -13,12 +13,12 @@ module edg_response_sva
     input logic [NUM_CHANNELS-1:0] response_tracker_credit_o,
 
     // error queue and release
-    input logic         ingress_error_valid,
-    input logic [TAG_W-1:0] ingress_error_tag,
-    input logic         response_ingress_error_pop_o,
-    input tag_release_t response_ingress_release_o,
-    input logic         ingress_fatal_i,
-    input logic         ingress_active_i,
+    input logic                     ingress_error_valid,
+    input logic         [TAG_W-1:0] ingress_error_tag,
+    input logic                     response_ingress_error_pop_o,
+    input tag_release_t             response_ingress_release_o,
+    input logic                     ingress_fatal_i,
+    input logic                     ingress_active_i,
 
     // response credits
     input logic [RSP_CREDIT_W-1:0] credit_q,
@@ -27,10 +27,21 @@ module edg_response_sva
     input logic                    host_pool_rsp_credit_i,
     input logic                    pool_host_rsp_valid_o,
     input logic [       TAG_W-1:0] pool_host_rsp_tag_o,
-    input logic                    response_ingress_credit_overflow_o
+    input logic                    response_ingress_credit_overflow_o,
+
+    // snoops
+    input logic        [RSP_OPCODE_W-1:0] pool_host_rsp_opcode_o,
+    input logic        [ HOST_LINE_W-1:0] pool_host_rsp_line_o,
+    input logic        [  SNOOP_ID_W-1:0] pool_host_rsp_snoop_id_o,
+    input snoop_sent_t                    response_ingress_snoop_o,
+    input host_event_t                    response_regs_event_o
 );
 
   localparam int unsigned OCCUPANCY_W = $clog2(STAGING_DEPTH + 1) + 1;
+
+  function automatic logic snoop_opcode(input logic [RSP_OPCODE_W-1:0] opcode);
+    return (opcode == RSP_SNP_INV) || (opcode == RSP_SNP_DATA);
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -84,9 +95,30 @@ module edg_response_sva
                    |=> response_ingress_credit_overflow_o);
 
   // tags and the error queue
+  logic port_snoop;
+
+  assign port_snoop = pool_host_rsp_valid_o && snoop_opcode(pool_host_rsp_opcode_o);
+
   a_release_with_response :
-  assert property (pool_host_rsp_valid_o |->
+  assert property (pool_host_rsp_valid_o && !port_snoop |->
       response_ingress_release_o.valid && response_ingress_release_o.tag == pool_host_rsp_tag_o);
+  a_snoop_releases_no_tag :
+  assert property (port_snoop |-> !response_ingress_release_o.valid);
+
+  // snoops at the port
+  a_snoop_sent_at_port :
+  assert property (response_ingress_snoop_o.valid == port_snoop);
+  a_snoop_sent_fields :
+  assert property (port_snoop |->
+      {response_ingress_snoop_o.channel, response_ingress_snoop_o.entry} ==
+      pool_host_rsp_snoop_id_o);
+  a_response_snoop_fields_zero :
+  assert property (pool_host_rsp_valid_o && !port_snoop |->
+      pool_host_rsp_line_o == '0 && pool_host_rsp_snoop_id_o == '0);
+  a_snoop_not_counted :
+  assert property (response_regs_event_o.response == (pool_host_rsp_valid_o && !port_snoop));
+  a_snoop_never_error :
+  assert property (port_snoop |-> !response_regs_event_o.error);
   a_error_pop_valid :
   assert property (response_ingress_error_pop_o |-> ingress_error_valid);
 
@@ -101,8 +133,9 @@ module edg_response_sva
     answer_set = '0;
     push_apart = 1'b1;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      push_fresh[c] = !stage_push[c] || !answering_q[tracker_response_i[c].tag];
-      if (stage_push[c]) begin
+      push_fresh[c] = !stage_push[c] || snoop_opcode(tracker_response_i[c].opcode) ||
+          !answering_q[tracker_response_i[c].tag];
+      if (stage_push[c] && !snoop_opcode(tracker_response_i[c].opcode)) begin
         if (answer_set[tracker_response_i[c].tag]) push_apart = 1'b0;
         answer_set[tracker_response_i[c].tag] = 1'b1;
       end
@@ -159,5 +192,10 @@ bind edg_response_host edg_response_sva #(
     .host_pool_rsp_credit_i            (host_pool_rsp_credit_i),
     .pool_host_rsp_valid_o             (pool_host_rsp_valid_o),
     .pool_host_rsp_tag_o               (pool_host_rsp_tag_o),
-    .response_ingress_credit_overflow_o(response_ingress_credit_overflow_o)
+    .response_ingress_credit_overflow_o(response_ingress_credit_overflow_o),
+    .pool_host_rsp_opcode_o            (pool_host_rsp_opcode_o),
+    .pool_host_rsp_line_o              (pool_host_rsp_line_o),
+    .pool_host_rsp_snoop_id_o          (pool_host_rsp_snoop_id_o),
+    .response_ingress_snoop_o          (response_ingress_snoop_o),
+    .response_regs_event_o             (response_regs_event_o)
 );

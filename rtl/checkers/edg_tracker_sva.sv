@@ -36,8 +36,10 @@ module edg_tracker_sva
     input logic [1:0][ENTRY_W-1:0] complete_entry,
     input logic [1:0] log_free,
     input logic [1:0][ENTRY_W-1:0] log_free_entry,
-    input logic [1:0] ready_push,
-    input logic [1:0][ENTRY_W-1:0] ready_entry,
+    input logic [COMPLETE_PORTS-1:0] ready_push,
+    input logic [COMPLETE_PORTS-1:0][ENTRY_W-1:0] ready_entry,
+    input complete_t [COMPLETE_PORTS-1:0] final_complete,
+    input complete_t evicted,
     input logic buffer_write,
     input logic [ENTRY_W-1:0] buffer_write_address,
     input logic buffer_read,
@@ -55,6 +57,7 @@ module edg_tracker_sva
     input logic hazard_tracker_issue_valid,
     input logic [TRACKER_ID_W-1:0] hazard_tracker_issue_entry,
     input logic tracker_hazard_issue_ready_o,
+    input logic issue_own,
     input logic command_overflow,
     input logic beat_overflow,
 
@@ -208,6 +211,11 @@ module edg_tracker_sva
           arbiter_tracker_grant_i.header.slot, arbiter_tracker_grant_i.header.tag
         };
       end
+      // A write-back or poison write ahead of the commit's own access does not complete it. An
+      // eviction without a command completes and is freed in one cycle, so the free comes last.
+      for (int k = 0; k < COMPLETE_PORTS; k++) begin
+        if (final_complete[k].valid) completed_q[final_complete[k].entry[ENTRY_W-1:0]] <= 1'b1;
+      end
       if (move_free) begin
         allocated_q[move_free_entry] <= 1'b0;
         issued_q[move_free_entry] <= 1'b0;
@@ -220,24 +228,23 @@ module edg_tracker_sva
           completed_q[log_free_entry[side]] <= 1'b0;
         end
       end
-      if (issue_take) issued_q[issue_entry] <= 1'b1;
+      if (evicted.valid) begin
+        allocated_q[evicted.entry[ENTRY_W-1:0]] <= 1'b0;
+        issued_q[evicted.entry[ENTRY_W-1:0]] <= 1'b0;
+        completed_q[evicted.entry[ENTRY_W-1:0]] <= 1'b0;
+      end
+      if (issue_take && issue_own) issued_q[issue_entry] <= 1'b1;
       if (ar_take) read_out_q[ar_entry] <= 1'b1;
       if (aw_take) write_out_q[aw_entry] <= 1'b1;
-      if (r_take) begin
-        read_out_q[r_entry]  <= 1'b0;
-        completed_q[r_entry] <= 1'b1;
-      end
-      if (b_take) begin
-        write_out_q[b_entry] <= 1'b0;
-        completed_q[b_entry] <= 1'b1;
-      end
+      if (r_take) read_out_q[r_entry] <= 1'b0;
+      if (b_take) write_out_q[b_entry] <= 1'b0;
     end
   end
 
   // allocation
   a_alloc_requester :
   assert property (arbiter_tracker_alloc_i |->
-      arbiter_tracker_alloc_requester_i <= REQUESTER_ID_W'(NUM_HOSTS));
+      arbiter_tracker_alloc_requester_i <= REQUESTER_ID_W'(NUM_HOSTS + 1));
   a_free_entry_range :
   assert property (arbiter_tracker_alloc_i |-> tracker_arbiter_free_entry_o < TRACKER_ID_W'(TRACKERS));
   a_free_entry_free :
@@ -334,8 +341,16 @@ module edg_tracker_sva
     ));
     a_log_free_only :
     assert property (log_free[side] |-> $past(complete_valid[side]));
+  end
+
+  for (genvar port = 0; port < COMPLETE_PORTS; port++) begin : g_port
     a_ready_host_only :
-    assert property (ready_push[side] |-> in_range(ready_entry[side]) && !log_q[ready_entry[side]]);
+    assert property (ready_push[port] |-> in_range(ready_entry[port]) && !log_q[ready_entry[port]]);
+    a_final_once :
+    assert property (final_complete[port].valid |->
+        in_range(final_complete[port].entry[ENTRY_W-1:0]) &&
+        allocated_q[final_complete[port].entry[ENTRY_W-1:0]] &&
+        !completed_q[final_complete[port].entry[ENTRY_W-1:0]]);
   end
 
   a_move_host_only :
@@ -389,7 +404,7 @@ module edg_tracker_sva
   // issue and ids
   a_issue_allocated :
   assert property (issue_take |-> hazard_tracker_issue_entry < TRACKER_ID_W'(TRACKERS) &&
-      allocated_q[issue_entry] && !issued_q[issue_entry]);
+      allocated_q[issue_entry] && !issued_q[issue_entry] && !completed_q[issue_entry]);
   a_skid_overflow :
   assert property (!command_overflow && !beat_overflow);
   a_ar_unique :
@@ -514,11 +529,13 @@ bind edg_tracker edg_tracker_sva #(
     .move_valid(u_ready.move1_valid_q),
     .move_entry(move_index),
     .complete_valid(u_complete.beat1_valid_q),
-    .complete_entry(complete_index),
+    .complete_entry(complete_index[1:0]),
     .log_free(log_free),
     .log_free_entry(log_free_entry),
     .ready_push(ready_push),
     .ready_entry(ready_entry),
+    .final_complete(tracker_hazard_complete_o),
+    .evicted(evicted),
     .buffer_write(buffer_write),
     .buffer_write_address(buffer_write_address),
     .buffer_read(buffer_read),
@@ -526,12 +543,14 @@ bind edg_tracker edg_tracker_sva #(
     .tracker_log_wdata_read_o(tracker_log_wdata_read_o),
     .tracker_log_rdata_o(tracker_log_rdata_o),
     .tracker_log_write_done_o(tracker_log_write_done_o),
-    .tracker_ingress_wdata_read_o(tracker_ingress_wdata_read_o),
-    .select_valid(u_issue.stage_valid_q[2] && u_issue.stage_q[2].write),
+    .tracker_ingress_wdata_read_o(issue_wdata_read),
+    .select_valid                     (u_issue.stage_valid_q[2] && u_issue.stage_q[2].write &&
+                                       !u_issue.stage_q[2].poison),
     .select_source(u_issue.stage_q[2].source),
-    .hazard_tracker_issue_valid(hazard_tracker_issue_i.valid),
-    .hazard_tracker_issue_entry(hazard_tracker_issue_i.entry),
-    .tracker_hazard_issue_ready_o(tracker_hazard_issue_ready_o),
+    .hazard_tracker_issue_valid(command.valid),
+    .hazard_tracker_issue_entry(command.entry),
+    .tracker_hazard_issue_ready_o(1'b1),
+    .issue_own(command_kind == COMMAND_OWN),
     .command_overflow                 (u_issue.u_command_queue.store_push &&
                                        u_issue.u_command_queue.u_store.full_o &&
                                        !u_issue.u_command_queue.store_pop),
@@ -564,4 +583,165 @@ bind edg_tracker edg_tracker_sva #(
     .ready_tail(u_ready.tail_q),
     .ready_listed(u_ready.listed_q),
     .ready_deep(u_ready.deep_q)
+);
+
+module edg_tracker_snoop_sva
+  import edg_pkg::*;
+#(
+    parameter  int unsigned NUM_HOSTS = 8,
+    parameter  int unsigned TRACKERS  = 192,
+    localparam int unsigned ENTRY_W   = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [TRACKERS-1:0] released,
+    input logic [TRACKERS-1:0] slot_need,
+    input logic [TRACKERS-1:0] slot_held,
+    input logic [TRACKERS-1:0] slot_index,
+    input logic [TRACKERS-1:0] slot_ready,
+    input logic [TRACKERS-1:0] slot_ready_index,
+    input logic [TRACKERS-1:0] parked,
+    input logic [TRACKERS-1:0] finished,
+    input logic [TRACKERS-1:0] evicted_hit,
+    input logic [TRACKERS-1:0] answered,
+    input logic [TRACKERS-1:0] load_hit,
+    input logic [TRACKERS-1:0] grant_hit,
+    input logic [TRACKERS-1:0] owner_valid,
+    input logic [HOST_ID_W-1:0] owner[TRACKERS],
+    input logic [NUM_HOSTS-1:0][TRACKERS-1:0] to_push,
+    input logic [NUM_HOSTS-1:0][TRACKERS-1:0] pending,
+    input logic [NUM_HOSTS-1:0][TRACKERS-1:0] push_hit,
+    input logic [NUM_HOSTS-1:0][OWNER_SLOTS-1:0] slot_busy,
+    input snoop_t [NUM_HOSTS-1:0] sequencer_ready_snoop_o,
+    input logic [NUM_HOSTS-1:0] ready_sequencer_snoop_room_i,
+    input logic [NUM_HOSTS-1:0] ingress_tracker_fatal_i,
+    input answer_t [NUM_HOSTS-1:0] ingress_tracker_answer_i,
+    input logic strict_hold,
+    input logic tracker_hazard_issue_ready_o,
+    input issue_t hazard_tracker_issue_i,
+    input logic quiet_accept,
+    input logic [ENTRY_W-1:0] quiet_accept_entry,
+    input complete_t sequencer_complete_quiet_o
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  // every owner slot marked busy is held by exactly one entry of its host
+  logic [NUM_HOSTS-1:0][OWNER_SLOTS-1:0] slot_holders_match;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      for (int unsigned s = 0; s < OWNER_SLOTS; s++) begin
+        int unsigned holders;
+        holders = 0;
+        for (int unsigned e = 0; e < TRACKERS; e++) begin
+          if (slot_held[e] && owner[e] == HOST_ID_W'(h) && slot_index[e] == 1'(s)) holders++;
+        end
+        slot_holders_match[h][s] = (holders == (slot_busy[h][s] ? 1 : 0));
+      end
+    end
+  end
+
+  a_owner_slot_holders :
+  assert property (slot_holders_match == '1);
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    localparam int unsigned HOST = h;
+    logic [ENTRY_W-1:0] entry;
+
+    assign entry = sequencer_ready_snoop_o[h].entry[ENTRY_W-1:0];
+
+    // one snoop per entry and host, never two outstanding, only once the commit is released
+    a_push_onehot :
+    assert property ($onehot0(push_hit[h]));
+    a_push_released :
+    assert property ((push_hit[h] & ~released) == '0);
+    a_push_once :
+    assert property ((push_hit[h] & (pending[h] | ~to_push[h])) == '0);
+    a_push_room :
+    assert property (sequencer_ready_snoop_o[h].valid |-> ready_sequencer_snoop_room_i[h] &&
+        !ingress_tracker_fatal_i[h]);
+    a_push_slot :
+    assert property (sequencer_ready_snoop_o[h].valid &&
+        sequencer_ready_snoop_o[h].answer.owner_slot_valid |-> slot_ready[entry] &&
+        sequencer_ready_snoop_o[h].answer.owner_slot == slot_ready_index[entry]);
+    a_data_to_owner :
+    assert property (sequencer_ready_snoop_o[h].valid &&
+        sequencer_ready_snoop_o[h].kind == SNOOP_DATA |->
+        owner_valid[entry] && owner[entry] == HOST_ID_W'(HOST) &&
+        sequencer_ready_snoop_o[h].answer.expects_data);
+    a_fatal_clears :
+    assert property (ingress_tracker_fatal_i[h] |=> to_push[h] == '0 && pending[h] == '0);
+    a_answer_pending :
+    assert property (ingress_tracker_answer_i[h].valid |->
+        pending[h][ingress_tracker_answer_i[h].entry[ENTRY_W-1:0]]);
+  end
+
+  // a command is loaded only once every answer is in, and strict issue holds later commits
+  a_load_answered :
+  assert property ((load_hit & ~(answered & parked)) == '0);
+  a_load_onehot :
+  assert property ($onehot0(load_hit));
+  a_strict_hold :
+  assert property (strict_hold && !quiet_accept |-> !tracker_hazard_issue_ready_o);
+  // a commit whose CMP joined the ready list at its release leaves the issue register next
+  a_quiet_taken :
+  assert property (quiet_accept |-> hazard_tracker_issue_i.valid && tracker_hazard_issue_ready_o &&
+      hazard_tracker_issue_i.entry[ENTRY_W-1:0] == quiet_accept_entry);
+  a_slot_need_held :
+  assert property ((slot_held & ~slot_need) == '0);
+  a_grant_idle :
+  assert property ((grant_hit & slot_held) == '0);
+
+  // a completed eviction waits for no command, so it holds strict issue no longer
+  logic [TRACKERS-1:0] evicted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) evicted_q <= '0;
+    else evicted_q <= (evicted_q & ~grant_hit) | evicted_hit;
+  end
+
+  a_evicted_finished :
+  assert property ((evicted_q & parked & ~finished) == '0);
+
+endmodule
+
+bind edg_tracker_snoop edg_tracker_snoop_sva #(
+    .NUM_HOSTS(NUM_HOSTS),
+    .TRACKERS (TRACKERS)
+) u_tracker_snoop_sva (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .released                    (released),
+    .slot_need                   (slot_need_q),
+    .slot_held                   (slot_held),
+    .slot_index                  (slot_index),
+    .slot_ready                  (slot_ready),
+    .slot_ready_index            (slot_ready_index),
+    .parked                      (parked_q),
+    .answered                    (answered),
+    .load_hit                    (load_hit),
+    .grant_hit                   (grant_hit),
+    .owner_valid                 (owner_valid_q),
+    .owner                       (owner_q),
+    .to_push                     (to_push_q),
+    .pending                     (pending_q),
+    .push_hit                    (push_hit),
+    .slot_busy                   (u_slots.busy_q),
+    .sequencer_ready_snoop_o     (sequencer_ready_snoop_o),
+    .ready_sequencer_snoop_room_i(ready_sequencer_snoop_room_i),
+    .ingress_tracker_fatal_i     (ingress_tracker_fatal_i),
+    .ingress_tracker_answer_i    (ingress_tracker_answer_i),
+    .strict_hold                 (strict_hold),
+    .tracker_hazard_issue_ready_o(tracker_hazard_issue_ready_o),
+    .hazard_tracker_issue_i      (hazard_tracker_issue_i),
+    .quiet_accept                (quiet_accept_q),
+    .quiet_accept_entry          (quiet_accept_entry_q),
+    .sequencer_complete_quiet_o  (sequencer_complete_quiet_o),
+    .finished                    (finished_q),
+    .evicted_hit                 (evicted_hit)
 );

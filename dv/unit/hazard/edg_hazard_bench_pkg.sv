@@ -40,9 +40,11 @@ package edg_hazard_bench_pkg;
     int unsigned                       delay_min;
     int unsigned                       delay_max;
     int unsigned                       line_count;
+    int unsigned                       coherent_percent;
 
     // directed requests for the coming cycle
     bit                                want_grant;
+    bit                                want_coherent;
     logic            [POOL_LINE_W-1:0] want_line;
     int                                want_entry;
     int                                granted_entry;
@@ -50,7 +52,7 @@ package edg_hazard_bench_pkg;
 
     // what was driven in the current cycle
     grant_t                            grant;
-    complete_t       [            1:0] complete;
+    complete_t       [COMPLETE_PORTS-1:0] complete;
     bit                                ready;
 
     bit                                last_grant_valid;
@@ -99,6 +101,8 @@ package edg_hazard_bench_pkg;
       strict_toggle  = 1'b0;
       strict_wanted  = 1'b0;
       strict_value   = 1'b0;
+      coherent_percent = 0;
+      want_coherent  = 1'b0;
       ready_percent  = 100;
       grant_percent  = 0;
       unique_percent = 0;
@@ -229,6 +233,7 @@ package edg_hazard_bench_pkg;
             grant.valid       = 1'b1;
             grant.entry       = TRACKER_ID_W'(granted_entry);
             grant.header.line = want_line;
+            grant.header.coherent = want_coherent;
             grant.strict      = strict_value;
             if (strict_value && line_in_flight(want_line)) begin
               fail("a directed strict grant names a line in flight");
@@ -236,6 +241,7 @@ package edg_hazard_bench_pkg;
           end
           want_grant = 1'b0;
           want_entry = -1;
+          want_coherent = 1'b0;
         end else if (random_grants && !strict_wanted && $urandom_range(
                 99
             ) < grant_percent && (!honor_ready || ready_seen[1])) begin
@@ -248,6 +254,7 @@ package edg_hazard_bench_pkg;
             grant.requester   = REQUESTER_ID_W'($urandom_range(8));
             grant.seq         = SEQ_W'($urandom());
             grant.strict      = strict_value;
+            grant.header.coherent = ($urandom_range(99) < coherent_percent);
           end
         end
         if (grant.valid) begin

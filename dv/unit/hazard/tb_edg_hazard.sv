@@ -21,7 +21,8 @@ module tb_edg_hazard;
   logic            clk;
   logic            rst_n;
   grant_t          grant;
-  complete_t [1:0] complete;
+  complete_t [COMPLETE_PORTS-1:0] complete;
+  complete_t       release_entry;
   issue_t          issue;
   logic            issue_ready;
   logic            arbiter_ready;
@@ -34,6 +35,7 @@ module tb_edg_hazard;
       .arbiter_hazard_grant_i      (grant),
       .tracker_hazard_complete_i   (complete),
       .hazard_tracker_issue_o      (issue),
+      .hazard_tracker_release_o    (release_entry),
       .tracker_hazard_issue_ready_i(issue_ready),
       .hazard_arbiter_ready_o      (arbiter_ready)
   );
@@ -584,6 +586,33 @@ module tb_edg_hazard;
     end_case();
   endtask
 
+  // A coherent commit is listed one cycle later than another, for its snoop plan, and keeps
+  // its place in commit order ahead of a commit granted in the next cycle.
+  task automatic case_coherent_plan();
+    int plain;
+    int a;
+    int b;
+    int plain_grant;
+    int a_grant;
+    start_case("coherent commit listed after its plan cycle, in commit order");
+    plain_grant = bench.cycle;
+    send(LINE_X, plain);
+    wait_issued(plain);
+    bench.want_coherent = 1'b1;
+    a_grant = bench.cycle;
+    send(LINE_Y, a);
+    send(LINE_Z, b);
+    wait_issued(a);
+    wait_issued(b);
+    bench.expect_that(bench.issued_cycle[a] - a_grant == bench.issued_cycle[plain] - plain_grant + 1,
+                      $sformatf("coherent commit issued %0d cycles after its grant, a plain one %0d",
+                                bench.issued_cycle[a] - a_grant,
+                                bench.issued_cycle[plain] - plain_grant));
+    bench.expect_that(bench.issued_cycle[b] == bench.issued_cycle[a] + 1,
+                      "commit of the next cycle not issued right behind the coherent one");
+    end_case();
+  endtask
+
   task automatic case_random();
     start_case("random traffic on few lines");
     for (int phase = 0; phase < RANDOM_PHASES; phase++) begin
@@ -597,6 +626,7 @@ module tb_edg_hazard;
       bench.line_count     = $urandom_range(LINE_SET, 2);
       bench.delay_min      = $urandom_range(4, 1);
       bench.delay_max      = bench.delay_min + $urandom_range(40);
+      bench.coherent_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(100);
       idle(PHASE_CYCLES);
       if (phase == RANDOM_PHASES / 2) begin
         // reset under traffic, then a grant in the first cycle after it
@@ -648,6 +678,7 @@ module tb_edg_hazard;
     case_wake_first();
     case_wake_burst();
     case_backlog();
+    case_coherent_plan();
     case_random();
     report();
   end

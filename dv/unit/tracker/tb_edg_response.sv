@@ -17,9 +17,13 @@ module tb_edg_response
 
   // test knobs
   int unsigned send_percent;
+  int unsigned snoop_percent;
   int unsigned error_percent;
   int unsigned credit_percent;
   int unsigned credit_limit;
+  int target_host;
+  int target_channel;
+  int unsigned extra_credits[NUM_HOSTS];
   logic [NUM_HOSTS-1:0] fatal;
   logic [NUM_HOSTS-1:0] active;
   logic [TIMEOUT_W-1:0] timeout;
@@ -42,12 +46,18 @@ module tb_edg_response
   logic [NUM_HOSTS-1:0][DATA_W-1:0] rsp_data;
   logic [NUM_HOSTS-1:0] rsp_poison;
   logic [NUM_HOSTS-1:0][ERROR_W-1:0] rsp_error;
+  logic [NUM_HOSTS-1:0][HOST_LINE_W-1:0] rsp_line;
+  logic [NUM_HOSTS-1:0][SNOOP_ID_W-1:0] rsp_snoop_id;
   logic [NUM_HOSTS-1:0][LOAD_CLASS_W-1:0] rsp_load_class;
   host_event_t [NUM_HOSTS-1:0] host_event;
+  snoop_sent_t [NUM_HOSTS-1:0] snoop_sent;
+  logic [NUM_HOSTS-1:0] snoop_held;
+  logic [NUM_CHANNELS-1:0][HOST_ID_W:0] channel_snoops;
 
   edg_response #(
       .NUM_HOSTS   (NUM_HOSTS),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .COHERENT    (1'b1)
   ) dut (
       .clk                               (clk),
       .rst_n                             (rst_n),
@@ -61,6 +71,8 @@ module tb_edg_response
       .ingress_active_i                  (active),
       .response_ingress_credit_overflow_o(credit_overflow),
       .response_ingress_timeout_o        (response_timeout),
+      .response_ingress_snoop_o          (snoop_sent),
+      .response_ingress_snoop_held_o     (snoop_held),
       .qos_response_load_class_i         (load_class_q),
       .regs_response_timeout_i           (timeout),
       .host_pool_rsp_credit_i            (rsp_credit_q),
@@ -70,8 +82,11 @@ module tb_edg_response
       .pool_host_rsp_data_o              (rsp_data),
       .pool_host_rsp_poison_o            (rsp_poison),
       .pool_host_rsp_error_o             (rsp_error),
+      .pool_host_rsp_line_o              (rsp_line),
+      .pool_host_rsp_snoop_id_o          (rsp_snoop_id),
       .pool_host_rsp_load_class_o        (rsp_load_class),
-      .response_regs_event_o             (host_event)
+      .response_regs_event_o             (host_event),
+      .response_regs_snoops_o            (channel_snoops)
   );
 
   task automatic check(input logic ok, input string what);
@@ -92,10 +107,28 @@ module tb_edg_response
   } expect_t;
 
   expect_t expected[NUM_HOSTS][TAGS];
+
+  // every message that a channel staged for a host, in staging order
+  typedef struct {
+    logic                    snoop;
+    logic [TAG_W-1:0]        tag;
+    rsp_opcode_e             opcode;
+    logic [HOST_LINE_W-1:0]  line;
+    logic [TRACKER_ID_W-1:0] entry;
+    snoop_answer_t           answer;
+  } message_t;
+
+  message_t staged[NUM_CHANNELS][NUM_HOSTS][$];
+  int unsigned snoops_staged = 0;
+  int unsigned snoops_received = 0;
+  int unsigned snoops_dropped = 0;
+  int unsigned snoops_counted[NUM_CHANNELS];
+  int unsigned snoops_at_port[NUM_CHANNELS];
   int unsigned outstanding[NUM_HOSTS];
   int unsigned staging_credit[NUM_CHANNELS][NUM_HOSTS];
   error_response_t error_queue[NUM_HOSTS][$];
   int unsigned sent_total = 0;
+  int unsigned total_snoops = 0;
   int unsigned total_sent = 0;
   int unsigned received_total = 0;
   int unsigned released_total = 0;
@@ -126,11 +159,37 @@ module tb_edg_response
           check(staging_credit[c][h] <= STAGING_DEPTH, "staging credit beyond the depth");
         end
         channel_response_q[c].valid <= 1'b0;
-        if (responses_left > 0 && $urandom_range(99) < send_percent) begin
+        if (responses_left > 0 && $urandom_range(
+                99
+            ) < send_percent && (target_channel < 0 || target_channel == c)) begin
           int unsigned host;
-          host = $urandom_range(NUM_HOSTS - 1);
-          if (staging_credit[c][host] > 0 && outstanding[host] < MAX_OUTSTANDING) begin
+          host = (target_host < 0) ? $urandom_range(NUM_HOSTS - 1) : target_host;
+          if (staging_credit[c][host] > 0 && $urandom_range(99) < snoop_percent) begin
+            message_t snoop;
+            snoop.snoop = 1'b1;
+            snoop.tag = '0;
+            snoop.opcode = ($urandom_range(1) != 0) ? RSP_SNP_DATA : RSP_SNP_INV;
+            snoop.line = {4'($urandom), 32'($urandom)};
+            snoop.entry = TRACKER_ID_W'($urandom);
+            snoop.answer = 3'($urandom);
+            staging_credit[c][host]--;
+            responses_left--;
+            snoops_staged++;
+            staged[c][host].push_back(snoop);
+            // fields that a snoop does not use carry noise
+            channel_response_q[c].valid <= 1'b1;
+            channel_response_q[c].opcode <= snoop.opcode;
+            channel_response_q[c].tag <= TAG_W'($urandom);
+            channel_response_q[c].error <= error_e'($urandom_range(5));
+            channel_response_q[c].poison <= 1'($urandom);
+            channel_response_q[c].data <= random_line_data();
+            channel_response_q[c].line <= snoop.line;
+            channel_response_q[c].snoop_entry <= snoop.entry;
+            channel_response_q[c].answer <= snoop.answer;
+            channel_host_q[c] <= HOST_ID_W'(host);
+          end else if (staging_credit[c][host] > 0 && outstanding[host] < MAX_OUTSTANDING) begin
             logic [TAG_W-1:0] tag;
+            message_t response;
             int unsigned kind;
             tag  = free_tag(host);
             kind = $urandom_range(2);
@@ -149,7 +208,19 @@ module tb_edg_response
             channel_response_q[c].error <= expected[host][tag].error;
             channel_response_q[c].poison <= expected[host][tag].poison;
             channel_response_q[c].data <= expected[host][tag].data;
+            channel_response_q[c].line <= {4'($urandom), 32'($urandom)};
+            channel_response_q[c].snoop_entry <= TRACKER_ID_W'($urandom);
+            channel_response_q[c].answer <= 3'($urandom);
             channel_host_q[c] <= HOST_ID_W'(host);
+            response = '{
+                snoop: 1'b0,
+                tag: tag,
+                opcode: expected[host][tag].opcode,
+                line: '0,
+                entry: '0,
+                answer: '0
+            };
+            staged[c][host].push_back(response);
           end
         end
       end
@@ -203,18 +274,61 @@ module tb_edg_response
       load_class_q <= '0;
     end else begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
+        int popped_channel;
+        message_t popped;
+
         if (!active[h]) held[h] = 0;
 
+        // A staging credit comes back in the cycle in which the popped message
+        // is at the port, or would be had it not been dropped.
+        popped_channel = -1;
+        popped = '{snoop: 1'b0, tag: '0, opcode: RSP_DATA, line: '0, entry: '0, answer: '0};
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (channel_credit[c][h]) begin
+            check(popped_channel < 0, "two staging pops of one host in a cycle");
+            check(staged[c][h].size() > 0, "staging pop of an empty queue");
+            popped_channel = c;
+            if (staged[c][h].size() > 0) popped = staged[c][h].pop_front();
+          end
+        end
+
         if (rsp_valid[h]) begin
+          check(!fatal_before[h], "message to a fatal host");
+          check(active[h], "message while the port is inactive");
+          check(held[h] > 0, "message without a credit");
+          if (held[h] > 0) held[h]--;
+          check(rsp_load_class[h] == load_class_sent[h], "load class");
+        end
+
+        check(snoop_sent[h].valid == (rsp_valid[h] && popped_channel >= 0 && popped.snoop),
+              "snoop sent with a snoop at the port");
+
+        if (popped_channel >= 0 && popped.snoop) begin
+          check(!release_tag[h].valid, "snoop released a tag");
+          if (rsp_valid[h]) begin
+            check(rsp_opcode[h] == popped.opcode, "snoop opcode");
+            check(rsp_line[h] == popped.line, "snoop line");
+            check(rsp_snoop_id[h] == {CHANNEL_ID_W'(popped_channel), popped.entry}, "snoop ID");
+            check(snoop_sent[h].channel == CHANNEL_ID_W'(popped_channel), "snoop sent channel");
+            check(snoop_sent[h].entry == popped.entry, "snoop sent entry");
+            check(snoop_sent[h].answer == popped.answer, "snoop sent answer");
+            snoops_received++;
+            snoops_at_port[popped_channel]++;
+          end else begin
+            check(fatal_before[h] || !active[h], "snoop dropped for a live host");
+            snoops_dropped++;
+          end
+        end else if (rsp_valid[h]) begin
           logic [TAG_W-1:0] tag;
           tag = rsp_tag[h];
-          check(!fatal_before[h], "response of a fatal host");
-          check(active[h], "response while the port is inactive");
-          check(held[h] > 0, "response without a credit");
-          if (held[h] > 0) held[h]--;
+          check(rsp_line[h] == '0 && rsp_snoop_id[h] == '0, "snoop fields of a response");
+          if (popped_channel >= 0) begin
+            check(tag == popped.tag, "response out of its staging order");
+          end else begin
+            check(rsp_opcode[h] == RSP_ERR, "response from no staging queue");
+          end
           check(expected[h][tag].busy, $sformatf("host %0d: response for idle tag %0d", h, tag));
           check(rsp_opcode[h] == expected[h][tag].opcode, "response opcode");
-          check(rsp_load_class[h] == load_class_sent[h], "load class");
           if (expected[h][tag].opcode == RSP_DATA) begin
             check(rsp_data[h] == expected[h][tag].data, "response data");
             check(rsp_poison[h] == expected[h][tag].poison, "response poison");
@@ -224,6 +338,9 @@ module tb_edg_response
             model_errors++;
           end
           received_total++;
+        end else if (popped_channel >= 0) begin
+          check(release_tag[h].valid && release_tag[h].tag == popped.tag,
+                "dropped response without its release");
         end
 
         if (release_tag[h].valid) begin
@@ -232,6 +349,7 @@ module tb_edg_response
           check(expected[h][tag].busy, "release of an idle tag");
           check(rsp_valid[h] || fatal_before[h] || !active[h], "release without a response");
           check(!rsp_valid[h] || rsp_tag[h] == tag, "release of another tag");
+          check(!rsp_valid[h] || !snoop_sent[h].valid, "release with a snoop");
           expected[h][tag].busy = 1'b0;
           outstanding[h]--;
           released_total++;
@@ -252,9 +370,14 @@ module tb_edg_response
             ) < credit_percent) begin
           rsp_credit_q[h] <= 1'b1;
           held[h]++;
+        end else if (active[h] && extra_credits[h] > 0) begin
+          rsp_credit_q[h] <= 1'b1;
+          held[h]++;
+          extra_credits[h]--;
         end
       end
       fatal_before = fatal;
+      for (int c = 0; c < NUM_CHANNELS; c++) snoops_counted[c] += int'(channel_snoops[c]);
     end
   end
 
@@ -273,13 +396,47 @@ module tb_edg_response
     end
   end
 
+  // A staged snoop holds its host from the cycle after its push up to its pop. At the
+  // falling edge the queues hold the messages driven this cycle, which the design has not
+  // pushed yet, and the head whose pop the credit of this cycle returns.
+  int unsigned held_checked = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        int held_count;
+        held_count = 0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          for (int i = 0; i < staged[c][h].size(); i++) held_count += int'(staged[c][h][i].snoop);
+          if (channel_credit[c][h] && staged[c][h].size() > 0 && staged[c][h][0].snoop) begin
+            held_count--;
+          end
+          if (channel_response_q[c].valid && channel_host_q[c] == HOST_ID_W'(h) &&
+              channel_response_q[c].opcode inside {RSP_SNP_INV, RSP_SNP_DATA}) begin
+            held_count--;
+          end
+        end
+        check(snoop_held[h] == (held_count > 0), $sformatf(
+              "host %0d: snoop held %0b with %0d snoops staged", h, snoop_held[h], held_count));
+        if (held_count > 0 && fatal[h]) held_checked++;
+      end
+    end
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int unsigned staged_messages();
+    int unsigned count = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int h = 0; h < NUM_HOSTS; h++) count += staged[c][h].size();
+    return count;
+  endfunction
 
   task automatic drain(input string name, input int unsigned count);
     int unsigned start;
     start = cycle;
     responses_left = count;
-    while (responses_left > 0 || released_total != sent_total) begin
+    while (responses_left > 0 || released_total != sent_total || staged_messages() != 0) begin
       @(posedge clk);
       if (cycle - start > CYCLE_LIMIT) begin
         $error("%s: watchdog, %0d of %0d released", name, released_total, sent_total);
@@ -291,10 +448,44 @@ module tb_edg_response
     $display("%s: %0d responses in %0d cycles", name, count, cycle - start);
   endtask
 
+  // The port goes inactive first, which must clear every credit the pool
+  // holds, or the message goes out and the timeout is missed.
+  task automatic timeout_case(input string name, input int unsigned snoops);
+    timeout = TIMEOUT_W'(50);
+    credit_percent = 0;
+    repeat (2) @(posedge clk);
+    active <= '0;
+    @(posedge clk);
+    active <= '1;
+    error_percent  = 0;
+    send_percent   = 100;
+    snoop_percent  = snoops;
+    first_wait     = 0;
+    first_timeout  = 0;
+    responses_left = 1;
+    timeout_watch  = 1'b1;
+    repeat (200) @(posedge clk);
+    check(first_wait != 0 && first_timeout - first_wait == 50, $sformatf(
+          "%s: timeout %0d cycles after the wait began", name, first_timeout - first_wait));
+    timeout_watch  = 1'b0;
+    credit_percent = 100;
+    drain(name, 0);
+  endtask
+
   task automatic final_checks();
     check(received_total + dropped_total == sent_total, "every response sent or dropped");
     check(event_responses == received_total, "response events");
     check(event_errors == model_errors, "error events");
+    check(snoops_received + snoops_dropped == snoops_staged, "every snoop sent or dropped");
+    check(held_checked > 0, "no staged snoop of a fatal host seen");
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(snoops_counted[c] == snoops_at_port[c], $sformatf(
+            "channel %0d: %0d snoops counted, %0d at the port",
+            c,
+            snoops_counted[c],
+            snoops_at_port[c]
+            ));
+    end
   endtask
 
   // testbench state is dropped with the design's at a reset
@@ -304,7 +495,16 @@ module tb_edg_response
       outstanding[h] = 0;
       held[h] = 0;
       error_queue[h].delete();
+      for (int c = 0; c < NUM_CHANNELS; c++) staged[c][h].delete();
     end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      snoops_counted[c] = 0;
+      snoops_at_port[c] = 0;
+    end
+    total_snoops += snoops_staged;
+    snoops_staged   = 0;
+    snoops_received = 0;
+    snoops_dropped  = 0;
     total_sent += sent_total;
     sent_total = 0;
     received_total = 0;
@@ -320,6 +520,9 @@ module tb_edg_response
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     send_percent = 0;
+    snoop_percent = 0;
+    target_host = -1;
+    target_channel = -1;
     error_percent = 0;
     credit_percent = 100;
     credit_limit = RSP_CREDIT_MAX;
@@ -330,6 +533,7 @@ module tb_edg_response
     for (int h = 0; h < NUM_HOSTS; h++) begin
       held[h] = 0;
       outstanding[h] = 0;
+      extra_credits[h] = 0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -337,10 +541,12 @@ module tb_edg_response
     active <= '1;
     repeat (2) @(posedge clk);
 
-    // full rate with every credit
+    // full rate with every credit, a quarter of the messages snoops
     send_percent  = 100;
+    snoop_percent = 25;
     error_percent = 20;
     drain("full rate", 4000);
+    check(snoops_received > 500, "too few snoops at full rate");
 
     // few response credits, the host throttles
     send_percent   = 60;
@@ -358,23 +564,48 @@ module tb_edg_response
     @(posedge clk);
     #1 check(credit_overflow[0], "no overflow at the 129th credit");
 
-    // Response timeout with no credit given. The port goes inactive first,
-    // which must clear every credit the pool holds, or a response goes out and
-    // the timeout is missed.
-    timeout = TIMEOUT_W'(50);
-    credit_percent = 0;
-    repeat (2) @(posedge clk);
-    active <= '0;
-    @(posedge clk);
-    active <= '1;
-    error_percent  = 0;
-    send_percent   = 100;
-    responses_left = 1;
-    timeout_watch  = 1'b1;
-    repeat (200) @(posedge clk);
-    check(first_wait != 0 && first_timeout - first_wait == 50, $sformatf(
-          "timeout %0d cycles after the wait began", first_timeout - first_wait));
-    timeout_watch = 1'b0;
+    // response timeout, for a waiting response and for a waiting snoop
+    timeout_case("response timeout", 0);
+    timeout_case("snoop timeout", 100);
+    timeout = '0;
+
+    // Snoops spend response credits. Three snoops wait on one staging queue
+    // and leave one per credit.
+    begin
+      int unsigned snoops_before;
+      credit_percent = 0;
+      repeat (2) @(posedge clk);
+      active <= '0;
+      @(posedge clk);
+      active <= '1;
+      repeat (2) @(posedge clk);
+      snoops_before = snoops_received;
+      target_host = 0;
+      target_channel = 0;
+      snoop_percent = 100;
+      send_percent = 100;
+      error_percent = 0;
+      responses_left = 3;
+      repeat (20) @(posedge clk);
+      check(staged_messages() == 3, "three snoops staged");
+      check(snoops_received == snoops_before, "snoop sent without a credit");
+      extra_credits[0] = 2;
+      repeat (20) @(posedge clk);
+      check(snoops_received == snoops_before + 2, "two credits, two snoops");
+      extra_credits[0] = 1;
+      repeat (20) @(posedge clk);
+      check(snoops_received == snoops_before + 3, "third snoop after the third credit");
+
+      // responses and snoops of one queue leave in their staging order
+      snoop_percent  = 50;
+      responses_left = 24;
+      repeat (40) @(posedge clk);
+      extra_credits[0] = 24;
+      drain("snoops and responses of one queue", 0);
+      target_host = -1;
+      target_channel = -1;
+      snoop_percent = 25;
+    end
 
     // a host goes fatal while its responses stream out at full rate
     timeout = '0;
@@ -400,7 +631,12 @@ module tb_edg_response
     credit_percent = 50;
     send_percent   = 80;
     error_percent  = 20;
-    drain("fatal host 0", 2000);
+    begin
+      int unsigned dropped_before;
+      dropped_before = snoops_dropped;
+      drain("fatal host 0", 2000);
+      check(snoops_dropped > dropped_before + 100, "too few snoops dropped for the fatal host");
+    end
     fatal[0]  <= 1'b0;
     active[0] <= 1'b1;
     timeout = '0;
@@ -424,8 +660,8 @@ module tb_edg_response
     drain("after reset", 2000);
     final_checks();
 
-    $display("tb_edg_response: %0d responses, %0d checks, %0d errors", total_sent + sent_total,
-             checks, errors);
+    $display("tb_edg_response: %0d responses, %0d snoops, %0d checks, %0d errors",
+             total_sent + sent_total, total_snoops + snoops_staged, checks, errors);
     if (errors != 0) $fatal(1, "tb_edg_response FAILED");
     $display("tb_edg_response PASSED");
     $finish;

@@ -3,7 +3,8 @@ module tb_edg_tracker_bench
 #(
     parameter int unsigned NUM_HOSTS = 2,
     parameter int unsigned TRACKERS = 64,
-    parameter bit WITH_RESPONSE = 1'b1
+    parameter bit WITH_RESPONSE = 1'b1,
+    parameter bit COHERENT = 1'b1
 );
 
   localparam int unsigned ENTRY_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
@@ -20,7 +21,8 @@ module tb_edg_tracker_bench
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  string build_name = $sformatf("%0d hosts, %0d entries", NUM_HOSTS, TRACKERS);
+  string build_name = $sformatf("%0d hosts, %0d entries%s", NUM_HOSTS, TRACKERS,
+                                COHERENT ? "" : ", no filter");
   logic finished = 1'b0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -51,11 +53,16 @@ module tb_edg_tracker_bench
   logic alloc;
   logic [REQUESTER_ID_W-1:0] alloc_requester;
   grant_t grant_q;
-  logic [1:0] second_done;
+  logic [COMPLETE_PORTS-1:0] second_done;
   issue_t issue_q;
   logic issue_ready;
-  complete_t [1:0] complete;
-  epoch_done_t [1:0] extent_done;
+  complete_t release_entry;
+  complete_t [COMPLETE_PORTS-1:0] complete;
+  epoch_done_t [COMPLETE_PORTS-1:0] extent_done;
+  logic [TRACKER_COUNT_W-1:0] evict_reserve;
+  logic evict_entry_ok;
+  complete_t evicted;
+  coherent_event_t coherent_event;
   wdata_read_t wdata_read;
   wdata_t [NUM_HOSTS-1:0] wdata_q;
   logic awvalid;
@@ -93,6 +100,7 @@ module tb_edg_tracker_bench
   logic [NUM_HOSTS-1:0] credit_q;
   logic [NUM_HOSTS-1:0] staging_credit;
   channel_event_t regs_event;
+  logic [NUM_HOSTS-1:0] snoop_held;
   log_wdata_read_t log_wdata_read;
   wdata_t log_wdata_q;
   log_rdata_t log_rdata;
@@ -100,15 +108,18 @@ module tb_edg_tracker_bench
 
   edg_tracker #(
       .NUM_HOSTS(NUM_HOSTS),
-      .TRACKERS (TRACKERS)
+      .TRACKERS (TRACKERS),
+      .COHERENT (COHERENT)
   ) dut (
       .clk                              (clk),
       .rst_n                            (rst_n),
       .regs_tracker_reserve_i           (reserve),
       .regs_tracker_cap_i               (cap),
       .regs_tracker_log_reserve_i       (log_reserve),
+      .regs_tracker_evict_reserve_i     (evict_reserve),
       .tracker_arbiter_entry_ok_o       (entry_ok),
       .tracker_arbiter_log_entry_ok_o   (log_entry_ok),
+      .tracker_arbiter_evict_entry_ok_o (evict_entry_ok),
       .tracker_arbiter_free_entry_o     (free_entry),
       .arbiter_tracker_alloc_i          (alloc),
       .arbiter_tracker_alloc_requester_i(alloc_requester),
@@ -116,8 +127,14 @@ module tb_edg_tracker_bench
       .tracker_arbiter_second_done_o    (second_done),
       .hazard_tracker_issue_i           (issue_q),
       .tracker_hazard_issue_ready_o     (issue_ready),
+      .hazard_tracker_release_i         (release_entry),
       .tracker_hazard_complete_o        (complete),
       .tracker_extent_done_o            (extent_done),
+      .filter_tracker_plan_i            ('0),
+      .ingress_tracker_answer_i         ('0),
+      .ingress_tracker_fatal_i          ('0),
+      .tracker_filter_evicted_o         (evicted),
+      .tracker_regs_coherent_o          (coherent_event),
       .tracker_ingress_wdata_read_o     (wdata_read),
       .ingress_tracker_wdata_i          (wdata_q),
       .tracker_log_wdata_read_o         (log_wdata_read),
@@ -158,6 +175,7 @@ module tb_edg_tracker_bench
       .tracker_response_o               (response),
       .tracker_response_host_o          (response_host),
       .response_tracker_credit_i        (staging_credit),
+      .tracker_ingress_snoop_held_o     (snoop_held),
       .tracker_regs_event_o             (regs_event)
   );
 
@@ -232,9 +250,11 @@ module tb_edg_tracker_bench
     return 1'b0;
   endfunction
 
+  // EVICT_RESERVE 0 is held back as 1, where the filter is built
   function automatic int unsigned shared_size();
     int unsigned reserved;
     reserved = int'(log_reserve);
+    if (COHERENT) reserved += (evict_reserve == '0) ? 1 : int'(evict_reserve);
     for (int h = 0; h < NUM_HOSTS; h++) reserved += int'(reserve[h]);
     return (reserved < TRACKERS) ? TRACKERS - reserved : 0;
   endfunction
@@ -473,10 +493,17 @@ module tb_edg_tracker_bench
   end
 
   // hazard model: an entry can issue from the cycle after its registered
-  // grant, in a shuffled order, valid held until ready
+  // grant, in a shuffled order, valid held until ready, released in the cycle
+  // the issue register takes it
+  issue_t release_q;
+
+  assign release_entry.valid = release_q.valid && (!issue_q.valid || issue_ready);
+  assign release_entry.entry = release_q.entry;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_q <= '0;
+      release_q <= '0;
     end else begin
       if (grant_q.valid) granted_waiting.push_back(int'(grant_q.entry));
       if (issue_q.valid && issue_ready) begin
@@ -491,7 +518,11 @@ module tb_edg_tracker_bench
         end
         issue_q.valid <= 1'b0;
       end
-      if ((!issue_q.valid || issue_ready) && granted_waiting.size() > 0 && $urandom_range(
+      if (release_entry.valid) begin
+        issue_q <= release_q;
+        release_q.valid <= 1'b0;
+      end
+      if ((!release_q.valid || release_entry.valid) && granted_waiting.size() > 0 && $urandom_range(
               99
           ) < issue_percent) begin
         int unsigned pick;
@@ -499,9 +530,9 @@ module tb_edg_tracker_bench
         pick  = $urandom_range(granted_waiting.size() - 1);
         entry = granted_waiting[pick];
         granted_waiting.delete(pick);
-        issue_q.valid <= 1'b1;
-        issue_q.entry <= TRACKER_ID_W'(entry);
-        issue_q.line  <= expected[entry].line;
+        release_q.valid <= 1'b1;
+        release_q.entry <= TRACKER_ID_W'(entry);
+        release_q.line  <= expected[entry].line;
       end
     end
   end
@@ -706,6 +737,10 @@ module tb_edg_tracker_bench
     end else begin
       int log_answer[2];
       log_answer = '{-1, -1};
+      check(!complete[COMPLETE_QUIET].valid && !extent_done[COMPLETE_QUIET].valid &&
+            !second_done[COMPLETE_QUIET], "completion without a command for a non-coherent entry");
+      check(!evicted.valid, "eviction reported without an eviction");
+      check(COHERENT || !evict_entry_ok, "eviction entry offered in a build without the filter");
       for (int side = 0; side < 2; side++) begin
         if (complete[side].valid) begin
           int unsigned id;
@@ -1007,6 +1042,7 @@ module tb_edg_tracker_bench
     end
     // host traffic alone first, with every entry outside the host reserves shared
     log_reserve = '0;
+    evict_reserve = '0;
     log_percent = 0;
     log_read_percent = 0;
     shared_watch = 1'b0;
