@@ -3,6 +3,8 @@ module edg_ingress
 #(
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned HOST_ID = 0,
+    parameter int unsigned TRACKERS = 192,
+    parameter bit COHERENT = 1'b1,
     localparam int unsigned CHANNEL_BITS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 0
 ) (
     input logic clk,
@@ -16,6 +18,7 @@ module edg_ingress
     input  logic [     MASK_W-1:0] host_pool_req_mask_i,
     input  logic [     DATA_W-1:0] host_pool_req_data_i,
     input  logic                   host_pool_req_poison_i,
+    input  logic [ SNOOP_ID_W-1:0] host_pool_req_snoop_id_i,
     output logic                   pool_host_read_credit_o,
     output logic                   pool_host_write_credit_o,
     input  logic                   host_pool_link_up_i,
@@ -29,6 +32,7 @@ module edg_ingress
     input logic         [POOL_EXTENT_W-1:0] regs_ingress_trace_base_i,
     input logic                             regs_ingress_restart_i,
     input logic         [       TIME_W-1:0] regs_ingress_time_i,
+    input logic         [    TIMEOUT_W-1:0] regs_ingress_snoop_timeout_i,
 
     // extent table
     output extent_lookup_t ingress_extent_lookup_o,
@@ -62,7 +66,16 @@ module edg_ingress
     // qos and registers
     output logic        ingress_qos_backpressed_o,
     output host_state_t ingress_regs_state_o,
-    output logic        ingress_regs_request_o
+    output logic        ingress_regs_request_o,
+
+    // snoops and answers
+    input  snoop_sent_t response_ingress_snoop_i,
+    output answer_t     ingress_tracker_answer_o,
+
+    // fatal walk of the snoop filters, snoops to the host still on their way out
+    output logic                          ingress_filter_fatal_walk_o,
+    input  walk_done_t [NUM_CHANNELS-1:0] filter_ingress_walk_done_i,
+    input  logic                          response_ingress_snoop_held_i
 );
 
   localparam int unsigned SUM_W = CREDIT_W + 1;
@@ -72,6 +85,7 @@ module edg_ingress
     logic [OPCODE_W-1:0]    opcode;
     logic [TAG_W-1:0]       tag;
     logic [HOST_LINE_W-1:0] line;
+    logic [SNOOP_ID_W-1:0]  snoop_id;
     logic                   credit_ok;
   } capture_t;
 
@@ -110,6 +124,31 @@ module edg_ingress
   logic          [          TAGS-1:0]                  tag_busy_q;
   logic          [          TAGS-1:0]                  tag_set;
   logic          [          TAGS-1:0]                  tag_clear;
+
+  // fatal walk and clearing
+  logic                                                fatal_start;
+  logic                                                pipeline_empty;
+  logic                                                walk_sent_q;
+  logic                                                walk_pulse_d;
+  logic                                                walk_pulse_q;
+  logic                                                clearing_q;
+  logic          [  NUM_CHANNELS-1:0]                  walk_done_now;
+  logic          [  NUM_CHANNELS-1:0]                  walk_done_seen_q;
+  logic                                                walk_all_done;
+
+  // answers
+  logic                                                answer_i1;
+  logic                                                answer_data_i1;
+  logic                                                answer_pass_i1;
+  logic                                                snoop_outstanding_i1;
+  snoop_answer_t                                       snoop_fields_i1;
+  logic                                                snoop_timeout;
+  logic                                                answer_valid_q;
+  logic          [  CHANNEL_ID_W-1:0]                  answer_channel_q;
+  logic          [  TRACKER_ID_W-1:0]                  answer_entry_q;
+  logic                                                answer_data_q;
+  logic          [  NUM_CHANNELS-1:0]                  owner_write;
+  wdata_t                                              owner_wdata;
 
   // credits
   logic          [      CREDIT_W-1:0]                  held_read_q;
@@ -182,6 +221,8 @@ module edg_ingress
   request_t                                            request_i3_q;
   wdata_t                                              wdata_i3_q;
   extent_entry_t                                       map_entry_i3;
+  logic                                                coherent_i3;
+  logic                                                releasing_pass_i3;
   logic                                                right_i3;
   logic                                                trace_i3;
   logic          [   POOL_LINE_W-1:0]                  pool_line_i3;
@@ -220,6 +261,8 @@ module edg_ingress
   logic          [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] queued_reads;
   logic          [  NUM_CHANNELS-1:0][   CREDIT_W-1:0] slots_used;
   logic          [  NUM_CHANNELS-1:0]                  bank_read;
+  logic          [  NUM_CHANNELS-1:0]                  bank_owner_read;
+  logic          [  NUM_CHANNELS-1:0]                  head_valid;
 
   // error queue
   error_entry_t                                        error_push_entry;
@@ -230,18 +273,10 @@ module edg_ingress
   logic                                                error_full;
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic is_read(input logic [OPCODE_W-1:0] opcode);
-    return opcode == OP_RD;
-  endfunction
-
-  function automatic logic is_write(input logic [OPCODE_W-1:0] opcode);
-    return (opcode == OP_WR) || (opcode == OP_WRM);
-  endfunction
-
-  // credit use at the port
+  // credit use at the port, answers spend none
   assign capture_enable_i0 = host_pool_req_valid_i && active_q;
-  assign read_i0 = is_read(host_pool_req_opcode_i);
-  assign write_i0 = is_write(host_pool_req_opcode_i);
+  assign read_i0 = opcode_read_credit(host_pool_req_opcode_i);
+  assign write_i0 = opcode_write_credit(host_pool_req_opcode_i);
   assign read_use_i0 = capture_enable_i0 && read_i0 && (held_read_q != '0);
   assign write_use_i0 = capture_enable_i0 && write_i0 && (held_write_q != '0);
   assign credit_ok_i0 = read_use_i0 || write_use_i0;
@@ -260,6 +295,7 @@ module edg_ingress
       capture_i1_q.opcode    <= host_pool_req_opcode_i;
       capture_i1_q.tag       <= host_pool_req_tag_i;
       capture_i1_q.line      <= host_pool_req_line_i;
+      capture_i1_q.snoop_id  <= host_pool_req_snoop_id_i;
       capture_i1_q.credit_ok <= credit_ok_i0;
       wdata_i1_q.poison      <= host_pool_req_poison_i;
       wdata_i1_q.mask        <= (host_pool_req_opcode_i == OP_WRM) ? host_pool_req_mask_i : '1;
@@ -268,11 +304,18 @@ module edg_ingress
   end
 
   // message checks
-  assign opcode_known_i1 = is_read(capture_i1_q.opcode) || is_write(capture_i1_q.opcode);
+  assign opcode_known_i1 = !opcode_unknown(capture_i1_q.opcode);
+  assign answer_i1       = opcode_answer(capture_i1_q.opcode);
+  assign answer_data_i1  = capture_i1_q.opcode == OP_SNP_DATA_ACK;
   assign tag_busy_i1     = tag_busy_q[capture_i1_q.tag];
 
   always_comb begin
     if (!opcode_known_i1) check_cause_i1 = FATAL_OPCODE;
+    else if (answer_i1 && !(COHERENT && snoop_outstanding_i1))
+      check_cause_i1 = FATAL_UNEXPECTED_ANSWER;
+    else if (answer_i1 && (answer_data_i1 != snoop_fields_i1.expects_data))
+      check_cause_i1 = FATAL_ANSWER_KIND;
+    else if (answer_i1) check_cause_i1 = FATAL_NONE;
     else if (!capture_i1_q.credit_ok) check_cause_i1 = FATAL_CREDIT;
     else if (tag_busy_i1) check_cause_i1 = FATAL_TAG_BUSY;
     else if (outstanding_q >= (OUTSTANDING_W + 1)'(MAX_OUTSTANDING))
@@ -282,7 +325,8 @@ module edg_ingress
 
   // a message captured while the port is fatal is dropped without a new cause
   assign live_i1            = request_valid_i1_q && !fatal_q;
-  assign accept_i1          = live_i1 && (check_cause_i1 == FATAL_NONE);
+  assign accept_i1          = live_i1 && !answer_i1 && (check_cause_i1 == FATAL_NONE);
+  assign answer_pass_i1     = live_i1 && answer_i1 && (check_cause_i1 == FATAL_NONE);
 
   assign request_i1.opcode  = opcode_e'(capture_i1_q.opcode);
   assign request_i1.tag     = capture_i1_q.tag;
@@ -297,11 +341,12 @@ module edg_ingress
     else if (response_ingress_credit_overflow_i) new_cause = FATAL_RSP_CREDIT;
     else if (link_fall) new_cause = FATAL_LINK_DOWN;
     else if (response_ingress_timeout_i) new_cause = FATAL_RSP_TIMEOUT;
+    else if (snoop_timeout) new_cause = FATAL_SNOOP_TIMEOUT;
     else new_cause = FATAL_NONE;
   end
 
   assign restart_accept = regs_ingress_restart_i && fatal_q && (outstanding_q == '0) &&
-      host_pool_link_up_i;
+      !clearing_q && host_pool_link_up_i;
 
   always_comb begin
     fatal_d = fatal_q;
@@ -423,25 +468,40 @@ module edg_ingress
 
   // rights, trace region and channel
   assign map_entry_i3 = extent_ingress_result_i.entry;
-  assign right_i3 = (request_i3_q.opcode == OP_RD) ? map_entry_i3.read : map_entry_i3.write;
+  assign coherent_i3 = COHERENT && map_entry_i3.coherent;
+  assign releasing_pass_i3 = coherent_i3 && !map_entry_i3.valid &&
+      ((request_i3_q.opcode == OP_WB) || (request_i3_q.opcode == OP_EVC));
+
+  always_comb begin
+    unique case (request_i3_q.opcode)
+      OP_RD, OP_RDS, OP_EVC: right_i3 = map_entry_i3.read;
+      OP_RDO: right_i3 = map_entry_i3.read && map_entry_i3.write;
+      default: right_i3 = map_entry_i3.write;
+    endcase
+  end
+
   assign trace_i3 = (regs_ingress_trace_base_i != '0) &&
       (map_entry_i3.pool_extent >= regs_ingress_trace_base_i);
   assign pool_line_i3 = {map_entry_i3.pool_extent, request_i3_q.line[EXTENT_OFFSET_W-1:0]};
 
   always_comb begin
-    if (!map_entry_i3.valid) decode_i3.error = ERR_UNMAPPED;
+    if (!map_entry_i3.valid && !releasing_pass_i3) decode_i3.error = ERR_UNMAPPED;
+    else if (opcode_coherent_only(request_i3_q.opcode) && !coherent_i3)
+      decode_i3.error = ERR_NOT_COHERENT;
     else if (!right_i3) decode_i3.error = ERR_NO_RIGHT;
     else if (trace_i3) decode_i3.error = ERR_TRACE;
     else decode_i3.error = ERR_NONE;
   end
 
-  assign channel_i3               = channel_of(pool_line_i3, CHANNEL_BITS);
-  assign decode_i3.header.opcode  = request_i3_q.opcode;
-  assign decode_i3.header.tag     = request_i3_q.tag;
-  assign decode_i3.header.line    = channel_line_of(pool_line_i3, CHANNEL_BITS);
-  assign decode_i3.header.arrival = request_i3_q.arrival;
-  assign decode_i3.header.slot    = '0;
-  assign decode_i3.header.epoch   = extent_ingress_result_i.epoch;
+  assign channel_i3                = channel_of(pool_line_i3, CHANNEL_BITS);
+  assign decode_i3.header.opcode   = request_i3_q.opcode;
+  assign decode_i3.header.tag      = request_i3_q.tag;
+  assign decode_i3.header.line     = channel_line_of(pool_line_i3, CHANNEL_BITS);
+  assign decode_i3.header.arrival  = request_i3_q.arrival;
+  assign decode_i3.header.slot     = '0;
+  assign decode_i3.header.epoch    = extent_ingress_result_i.epoch;
+  assign decode_i3.header.coherent = coherent_i3;
+  assign decode_i3.header.lost     = 1'b0;
 
   // Capture triggers. A request takes the arm with it at I1 and loses it in any cycle the arm is
   // low, so a request taken under one arm never triggers the next. The trigger leaves four
@@ -521,14 +581,14 @@ module edg_ingress
       push_read_i4_q  <= '0;
       push_write_i4_q <= '0;
     end else begin
-      push_read_i4_q  <= (request_i3_q.opcode == OP_RD) ? push_i3 : '0;
-      push_write_i4_q <= (request_i3_q.opcode != OP_RD) ? push_i3 : '0;
+      push_read_i4_q  <= opcode_read_credit(request_i3_q.opcode) ? push_i3 : '0;
+      push_write_i4_q <= opcode_read_credit(request_i3_q.opcode) ? '0 : push_i3;
     end
   end
 
   // enqueue or drop
   assign drop_i4    = request_valid_i4_q && (decode_i4_q.error != ERR_NONE);
-  assign write_i4   = decode_i4_q.header.opcode != OP_RD;
+  assign write_i4   = !opcode_read_credit(decode_i4_q.header.opcode);
 
   assign ingress_extent_drop_o.valid = drop_i4;
   assign ingress_extent_drop_o.epoch = decode_i4_q.header.epoch;
@@ -537,9 +597,16 @@ module edg_ingress
     assign push_i3[c] = request_valid_i3_q && (decode_i3.error == ERR_NONE) &&
         (channel_i3 == CHANNEL_ID_W'(unsigned'(c)));
     assign queue_push[c] = push_read_i4_q[c] || push_write_i4_q[c];
+    assign head_valid[c] = ingress_arbiter_head_o[c].valid;
     assign bank_write[c] = push_write_i4_q[c];
-    assign bank_read[c]  = tracker_ingress_wdata_read_i[c].valid &&
-        (tracker_ingress_wdata_read_i[c].host == HOST_ID_W'(HOST_ID));
+    assign bank_read[c] = tracker_ingress_wdata_read_i[c].valid &&
+        (tracker_ingress_wdata_read_i[c].host == HOST_ID_W'(HOST_ID)) &&
+        !(COHERENT && tracker_ingress_wdata_read_i[c].owner);
+    assign bank_owner_read[c] = COHERENT && tracker_ingress_wdata_read_i[c].valid &&
+        (tracker_ingress_wdata_read_i[c].host == HOST_ID_W'(HOST_ID)) &&
+        tracker_ingress_wdata_read_i[c].owner;
+    assign owner_write[c] = answer_pass_i1 && answer_data_i1 && snoop_fields_i1.owner_slot_valid &&
+        (capture_i1_q.snoop_id[SNOOP_ID_W-1-:CHANNEL_ID_W] == CHANNEL_ID_W'(unsigned'(c)));
 
     always_comb begin
       queue_header[c]      = decode_i4_q.header;
@@ -556,17 +623,123 @@ module edg_ingress
         .queued_reads_o(queued_reads[c])
     );
 
-    edg_ingress_bank u_bank (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write_i     (bank_write[c]),
-        .write_data_i(wdata_i4_q),
-        .write_slot_o(bank_slot[c]),
-        .read_i      (bank_read[c]),
-        .read_slot_i (tracker_ingress_wdata_read_i[c].slot),
-        .read_data_o (ingress_tracker_wdata_o[c]),
-        .slots_used_o(slots_used[c])
+    edg_ingress_bank #(
+        .COHERENT(COHERENT)
+    ) u_bank (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .write_i           (bank_write[c]),
+        .write_data_i      (wdata_i4_q),
+        .write_slot_o      (bank_slot[c]),
+        .owner_write_i     (owner_write[c]),
+        .owner_write_slot_i(snoop_fields_i1.owner_slot),
+        .owner_write_data_i(owner_wdata),
+        .read_i            (bank_read[c] || bank_owner_read[c]),
+        .read_owner_i      (bank_owner_read[c]),
+        .read_slot_i       (tracker_ingress_wdata_read_i[c].slot),
+        .read_data_o       (ingress_tracker_wdata_o[c]),
+        .slots_used_o      (slots_used[c])
     );
+  end
+
+  // answer data goes to its owner slot with every byte enabled
+  assign owner_wdata.poison = wdata_i1_q.poison;
+  assign owner_wdata.mask   = '1;
+  assign owner_wdata.data   = wdata_i1_q.data;
+
+  // An answer reaches the tracker in the cycle after its data was written, the first cycle in
+  // which a read of the owner slot returns it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid_q <= 1'b0;
+    end else begin
+      answer_valid_q <= answer_pass_i1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_pass_i1) begin
+      answer_channel_q <= capture_i1_q.snoop_id[SNOOP_ID_W-1-:CHANNEL_ID_W];
+      answer_entry_q   <= capture_i1_q.snoop_id[TRACKER_ID_W-1:0];
+      answer_data_q    <= answer_data_i1;
+    end
+  end
+
+  assign ingress_tracker_answer_o.valid   = answer_valid_q;
+  assign ingress_tracker_answer_o.channel = answer_channel_q;
+  assign ingress_tracker_answer_o.entry   = answer_entry_q;
+  assign ingress_tracker_answer_o.data    = answer_data_q;
+
+  // outstanding snoops of the host
+  if (COHERENT) begin : g_snoop
+    edg_ingress_snoop #(
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .TRACKERS    (TRACKERS)
+    ) u_snoop (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .flush_i         (fatal_q),
+        .active_i        (active_q),
+        .timeout_i       (regs_ingress_snoop_timeout_i),
+        .set_i           (response_ingress_snoop_i),
+        .capture_i0      (capture_enable_i0),
+        .id_i0           (host_pool_req_snoop_id_i),
+        .answer_i1       (request_valid_i1_q && answer_i1),
+        .id_i1           (capture_i1_q.snoop_id),
+        .clear_i1        (answer_pass_i1),
+        .outstanding_i1_o(snoop_outstanding_i1),
+        .fields_i1_o     (snoop_fields_i1),
+        .timeout_o       (snoop_timeout)
+    );
+  end else begin : g_no_snoop
+    logic unused_snoop_inputs;
+
+    assign unused_snoop_inputs  = ^{regs_ingress_snoop_timeout_i, response_ingress_snoop_i};
+    assign snoop_outstanding_i1 = 1'b0;
+    assign snoop_fields_i1      = '0;
+    assign snoop_timeout        = 1'b0;
+  end
+
+  // The fatal walk starts once every request that passed the checks before the fatal cycle has
+  // left the pipeline and the channel queues. It is requested once per fatal episode.
+  assign pipeline_empty = !skid_valid_q && !request_valid_i2_q && !request_valid_i3_q &&
+      !request_valid_i4_q && !(|head_valid);
+  assign walk_pulse_d = COHERENT && fatal_q && !walk_sent_q && pipeline_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_sent_q  <= 1'b0;
+      walk_pulse_q <= 1'b0;
+    end else begin
+      walk_sent_q  <= (walk_sent_q || walk_pulse_d) && !restart_accept;
+      walk_pulse_q <= walk_pulse_d;
+    end
+  end
+
+  // Clearing lasts from the fatal cycle until every channel has reported the walk and no snoop
+  // to the host is left in a snoop queue or in staging. Snoops hold no tag, so the outstanding
+  // count can reach zero before they are dropped, and a restart then would let them out.
+  assign fatal_start = fatal_d && !fatal_q;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_walk_done
+    assign walk_done_now[c] = filter_ingress_walk_done_i[c].valid &&
+        (filter_ingress_walk_done_i[c].reason == WALK_FATAL) &&
+        (filter_ingress_walk_done_i[c].host == HOST_ID_W'(HOST_ID));
+  end
+
+  assign walk_all_done = &(walk_done_seen_q | walk_done_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_q       <= 1'b0;
+      walk_done_seen_q <= '0;
+    end else if (fatal_start) begin
+      clearing_q       <= COHERENT;
+      walk_done_seen_q <= '0;
+    end else if (clearing_q) begin
+      clearing_q       <= !walk_all_done || response_ingress_snoop_held_i;
+      walk_done_seen_q <= walk_done_seen_q | walk_done_now;
+    end
   end
 
   // error queue, sized for every outstanding request so it never fills
@@ -598,18 +771,22 @@ module edg_ingress
   always_comb begin
     reads_in_ingress  = '0;
     writes_in_ingress = '0;
-    if (request_valid_i1_q && capture_i1_q.credit_ok && is_read(capture_i1_q.opcode)) begin
-      reads_in_ingress++;
+    if (request_valid_i1_q && capture_i1_q.credit_ok) begin
+      if (opcode_read_credit(capture_i1_q.opcode)) reads_in_ingress++;
+      if (opcode_write_credit(capture_i1_q.opcode)) writes_in_ingress++;
     end
-    if (request_valid_i1_q && capture_i1_q.credit_ok && is_write(capture_i1_q.opcode)) begin
-      writes_in_ingress++;
+    if (skid_valid_q) begin
+      if (opcode_read_credit(request_skid_q.opcode)) reads_in_ingress++;
+      else writes_in_ingress++;
     end
-    if (skid_valid_q && (request_skid_q.opcode == OP_RD)) reads_in_ingress++;
-    if (skid_valid_q && (request_skid_q.opcode != OP_RD)) writes_in_ingress++;
-    if (request_valid_i2_q && (request_i2_q.opcode == OP_RD)) reads_in_ingress++;
-    if (request_valid_i2_q && (request_i2_q.opcode != OP_RD)) writes_in_ingress++;
-    if (request_valid_i3_q && (request_i3_q.opcode == OP_RD)) reads_in_ingress++;
-    if (request_valid_i3_q && (request_i3_q.opcode != OP_RD)) writes_in_ingress++;
+    if (request_valid_i2_q) begin
+      if (opcode_read_credit(request_i2_q.opcode)) reads_in_ingress++;
+      else writes_in_ingress++;
+    end
+    if (request_valid_i3_q) begin
+      if (opcode_read_credit(request_i3_q.opcode)) reads_in_ingress++;
+      else writes_in_ingress++;
+    end
     if (request_valid_i4_q && !write_i4) reads_in_ingress++;
     if (request_valid_i4_q && write_i4) writes_in_ingress++;
   end
@@ -622,7 +799,7 @@ module edg_ingress
       reads_next[c] = queued_reads[c] + CREDIT_W'(push_read_i4_q[c]);
       slots_next[c] = slots_used[c] + CREDIT_W'(bank_write[c]);
       pop_read[c]   = arbiter_ingress_pop_i[c] && ingress_arbiter_head_o[c].valid &&
-          (ingress_arbiter_head_o[c].header.opcode == OP_RD);
+          opcode_read_credit(ingress_arbiter_head_o[c].header.opcode);
     end
   end
 
@@ -723,5 +900,7 @@ module edg_ingress
   assign ingress_regs_state_o.cause       = cause_q;
   assign ingress_regs_state_o.active      = active_q;
   assign ingress_regs_state_o.outstanding = outstanding_q;
+  assign ingress_regs_state_o.clearing    = clearing_q;
+  assign ingress_filter_fatal_walk_o      = walk_pulse_q;
 
 endmodule

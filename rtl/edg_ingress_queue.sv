@@ -77,8 +77,8 @@ module edg_ingress_queue
   assign head_o.header = head_q;
 
   // queued reads for the credit rule
-  assign push_read = push_i && (push_header_i.opcode == OP_RD);
-  assign pop_read = pop_i && head_valid_q && (head_q.opcode == OP_RD);
+  assign push_read = push_i && opcode_read_credit(push_header_i.opcode);
+  assign pop_read = pop_i && head_valid_q && opcode_read_credit(head_q.opcode);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,7 +2,8 @@ module edg_ingress_sva
   import edg_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 4,
-    parameter int unsigned HOST_ID = 0
+    parameter int unsigned HOST_ID = 0,
+    parameter bit COHERENT = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,7 +66,25 @@ module edg_ingress_sva
     input trace_arm_t                  trace_ingress_arm_i,
     input trace_trigger_t              ingress_trace_trigger_o,
     input logic                        armed_i3_q,
-    input logic           [TIME_W-1:0] arrival_i3
+    input logic           [TIME_W-1:0] arrival_i3,
+
+    // answers and the fatal walk
+    input logic                             capture_enable_i0,
+    input logic          [    OPCODE_W-1:0] port_opcode_i0,
+    input logic                             request_valid_i1_q,
+    input logic                             answer_i1,
+    input logic                             answer_pass_i1,
+    input logic                             answer_data_i1,
+    input snoop_answer_t                    snoop_fields_i1,
+    input logic          [NUM_CHANNELS-1:0] owner_write,
+    input logic          [NUM_CHANNELS-1:0] bank_owner_read,
+    input answer_t                          ingress_tracker_answer_o,
+    input logic                             ingress_regs_request_o,
+    input logic                             ingress_filter_fatal_walk_o,
+    input logic                             pipeline_empty,
+    input logic                             clearing_q,
+    input walk_done_t    [NUM_CHANNELS-1:0] filter_ingress_walk_done_i,
+    input logic                             response_ingress_snoop_held_i
 );
 
   localparam int unsigned COUNT_W = $clog2(HEADER_DEPTH + 1);
@@ -103,6 +122,10 @@ module edg_ingress_sva
   assert property (read_credit_d |-> held_read_q < read_allowance);
   a_write_credit_allowance :
   assert property (write_credit_d |-> held_write_q < write_allowance);
+  a_answer_no_credit :
+  assert property (capture_enable_i0 && opcode_answer(
+      port_opcode_i0
+  ) |-> !read_use_i0 && !write_use_i0);
   a_read_use_held :
   assert property (read_use_i0 |-> held_read_q != '0);
   a_write_use_held :
@@ -114,7 +137,11 @@ module edg_ingress_sva
   a_credit_only_active :
   assert property ((pool_host_read_credit_o || pool_host_write_credit_o) |-> pool_host_active_o);
 
-  // tags and outstanding requests
+  // tags and outstanding requests, never taken by an answer
+  a_answer_no_tag :
+  assert property (request_valid_i1_q && answer_i1 |-> !accept_i1);
+  a_answer_not_counted :
+  assert property (ingress_regs_request_o |-> $past(accept_i1));
   a_accept_tag_free :
   assert property (accept_i1 |-> !tag_busy_q[accept_tag_i1]);
   a_release_tag_busy :
@@ -269,8 +296,8 @@ module edg_ingress_sva
     logic push_read;
 
     assign pop       = arbiter_ingress_pop_i[c];
-    assign pop_read  = pop && (ingress_arbiter_head_o[c].header.opcode == OP_RD);
-    assign push_read = queue_push[c] && (queue_header[c].opcode == OP_RD);
+    assign pop_read  = pop && opcode_read_credit(ingress_arbiter_head_o[c].header.opcode);
+    assign push_read = queue_push[c] && opcode_read_credit(queue_header[c].opcode);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -329,17 +356,110 @@ module edg_ingress_sva
     a_slots_used :
     assert property (slots_used[c] == CREDIT_W'(unsigned'($countones(slot_busy_q))));
     a_bank_read_host :
-    assert property (bank_read[c] == (tracker_ingress_wdata_read_i[c].valid &&
+    assert property ((bank_read[c] || bank_owner_read[c]) ==
+        (tracker_ingress_wdata_read_i[c].valid &&
         (tracker_ingress_wdata_read_i[c].host == HOST_ID_W'(HOST_ID))));
+    a_bank_read_kind :
+    assert property (!(bank_read[c] && bank_owner_read[c]));
+    a_owner_write_answer :
+    assert property (owner_write[c] |-> answer_pass_i1 && answer_data_i1 &&
+        snoop_fields_i1.owner_slot_valid);
     a_slot_in_header :
     assert property (bank_write[c] |-> queue_header[c].slot == bank_slot[c]);
+  end
+
+  // answers reach the tracker the cycle after their checks, with the owner slot written
+  a_answer_after_check :
+  assert property (ingress_tracker_answer_o.valid == $past(answer_pass_i1));
+  a_answer_channel :
+  assert property (ingress_tracker_answer_o.valid |->
+      32'(ingress_tracker_answer_o.channel) < NUM_CHANNELS);
+  a_owner_write_once :
+  assert property ($onehot0(owner_write));
+  a_answer_data_written :
+  assert property (ingress_tracker_answer_o.valid && ingress_tracker_answer_o.data && $past(
+      snoop_fields_i1.owner_slot_valid
+  ) |-> $past(
+      |owner_write
+  ));
+  // the tracker sees an answer at the latest in the first cycle of the fatal flag
+  a_answer_before_fatal :
+  assert property (ingress_tracker_answer_o.valid |-> !$past(fatal_q));
+  a_answer_kind :
+  assert property (answer_pass_i1 |-> answer_data_i1 == snoop_fields_i1.expects_data);
+
+  // one walk per fatal episode, after the pipeline and the queues have emptied
+  logic walked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= 1'b0;
+    end else if (restart_accept) begin
+      walked_q <= 1'b0;
+    end else if (ingress_filter_fatal_walk_o) begin
+      walked_q <= 1'b1;
+    end
+  end
+
+  a_walk_once :
+  assert property (ingress_filter_fatal_walk_o |-> !walked_q);
+  a_walk_fatal :
+  assert property (ingress_filter_fatal_walk_o |-> fatal_q && $past(fatal_q));
+  a_walk_empty :
+  assert property (ingress_filter_fatal_walk_o |-> $past(pipeline_empty));
+
+  // clearing lasts from the fatal cycle until the walk's last report and the last held snoop,
+  // and holds off a restart
+  a_clearing_fatal :
+  assert property (clearing_q |-> fatal_q);
+  a_restart_not_clearing :
+  assert property (restart_accept |-> !clearing_q);
+
+  logic [NUM_CHANNELS-1:0] walk_report;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_walk_report
+    assign walk_report[c] = filter_ingress_walk_done_i[c].valid &&
+        (filter_ingress_walk_done_i[c].reason == WALK_FATAL) &&
+        (filter_ingress_walk_done_i[c].host == HOST_ID_W'(HOST_ID));
+  end
+
+  logic [NUM_CHANNELS-1:0] reported_q;
+  logic                    released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reported_q <= '0;
+    else if (!fatal_q) reported_q <= '0;
+    else reported_q <= reported_q | walk_report;
+  end
+
+  assign released = (&(reported_q | walk_report)) && !response_ingress_snoop_held_i;
+
+  a_clearing_ends_released :
+  assert property ($fell(clearing_q) |-> $past(released));
+  a_clearing_ends_at_release :
+  assert property (clearing_q && released |=> !clearing_q);
+  a_clearing_held_by_snoop :
+  assert property (clearing_q && response_ingress_snoop_held_i |=> clearing_q);
+
+  if (COHERENT) begin : g_coherent
+    a_walk_before_restart :
+    assert property (restart_accept |-> walked_q);
+    a_clearing_from_fatal :
+    assert property ($rose(fatal_q) |-> clearing_q);
+  end else begin : g_plain
+    // without the filter no answer passes, no owner slot is read and no walk is asked for
+    a_plain_answers :
+    assert property (!ingress_tracker_answer_o.valid && !answer_pass_i1 && !(|bank_owner_read));
+    a_plain_walk :
+    assert property (!ingress_filter_fatal_walk_o && !clearing_q);
   end
 
 endmodule
 
 bind edg_ingress edg_ingress_sva #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .HOST_ID     (HOST_ID)
+    .HOST_ID     (HOST_ID),
+    .COHERENT    (COHERENT)
 ) u_ingress_sva (
     .clk                           (clk),
     .rst_n                         (rst_n),
@@ -396,5 +516,21 @@ bind edg_ingress edg_ingress_sva #(
     .trace_ingress_arm_i           (trace_ingress_arm_i),
     .ingress_trace_trigger_o       (ingress_trace_trigger_o),
     .armed_i3_q                    (armed_i3_q),
-    .arrival_i3                    (request_i3_q.arrival)
+    .arrival_i3                    (request_i3_q.arrival),
+    .capture_enable_i0             (capture_enable_i0),
+    .port_opcode_i0                (host_pool_req_opcode_i),
+    .request_valid_i1_q            (request_valid_i1_q),
+    .answer_i1                     (answer_i1),
+    .answer_pass_i1                (answer_pass_i1),
+    .answer_data_i1                (answer_data_i1),
+    .snoop_fields_i1               (snoop_fields_i1),
+    .owner_write                   (owner_write),
+    .bank_owner_read               (bank_owner_read),
+    .ingress_tracker_answer_o      (ingress_tracker_answer_o),
+    .ingress_regs_request_o        (ingress_regs_request_o),
+    .ingress_filter_fatal_walk_o   (ingress_filter_fatal_walk_o),
+    .pipeline_empty                (pipeline_empty),
+    .clearing_q                    (clearing_q),
+    .filter_ingress_walk_done_i    (filter_ingress_walk_done_i),
+    .response_ingress_snoop_held_i (response_ingress_snoop_held_i)
 );
