@@ -1,24 +1,24 @@
 module edg_arbiter_inflight
   import edg_pkg::*;
 #(
-    parameter  int unsigned NUM_HOSTS = 8,
-    parameter  int unsigned TRACKERS  = 192,
-    localparam int unsigned BUCKET_W  = 11
+    parameter  int unsigned LOOKUPS  = 9,
+    parameter  int unsigned TRACKERS = 192,
+    localparam int unsigned BUCKET_W = 11
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic      [   NUM_HOSTS-1:0][POOL_LINE_W-1:0] head_line_i,
-    input  logic                                          commit_valid_i,
-    input  logic                                          commit_strict_i,
-    input  logic      [TRACKER_ID_W-1:0]                  commit_entry_i,
-    input  logic      [ POOL_LINE_W-1:0]                  commit_line_i,
-    input  complete_t [             1:0]                  complete_i,
-    output logic      [   NUM_HOSTS-1:0]                  head_busy_o,
-    output logic                                          host_clear_o
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic      [       LOOKUPS-1:0][POOL_LINE_W-1:0] head_line_i,
+    input  logic                                            commit_valid_i,
+    input  logic                                            commit_strict_i,
+    input  logic      [  TRACKER_ID_W-1:0]                  commit_entry_i,
+    input  logic      [   POOL_LINE_W-1:0]                  commit_line_i,
+    input  complete_t [COMPLETE_PORTS-1:0]                  complete_i,
+    output logic      [       LOOKUPS-1:0]                  head_busy_o,
+    output logic                                            host_clear_o
 );
 
   localparam int unsigned BUCKETS = 1 << BUCKET_W;
-  localparam int unsigned COMPLETIONS = 2;
+  localparam int unsigned COMPLETIONS = COMPLETE_PORTS;
   localparam int unsigned FILL_W = 2;
 
   typedef logic [BUCKET_W-1:0] bucket_t;
@@ -40,7 +40,7 @@ module edg_arbiter_inflight
     return onehot;
   endfunction
 
-  // committed host entries
+  // committed host and eviction entries
   logic    grant_counted;
   bucket_t grant_bucket;
 
@@ -121,8 +121,8 @@ module edg_arbiter_inflight
   end
 
   // bucket counts
-  // A head is granted only while its bucket is empty, and the bucket sees a grant two picks
-  // late, so at most three entries share a bucket.
+  // A head or a victim is granted only while its bucket is empty, and the bucket sees a grant two
+  // picks late, so at most three entries share a bucket.
   logic [ FILL_W-1:0] bucket_fill_q[BUCKETS];
   logic [BUCKETS-1:0] bucket_busy;
 
@@ -131,8 +131,13 @@ module edg_arbiter_inflight
     logic [FILL_W-1:0] drops;
 
     assign raise = grant_counted && (grant_bucket == bucket_t'(b));
-    assign drops = FILL_W'(drop_counted_q[0] && (drop_bucket_q[0] == bucket_t'(b))) +
-        FILL_W'(drop_counted_q[1] && (drop_bucket_q[1] == bucket_t'(b)));
+
+    always_comb begin
+      drops = '0;
+      for (int unsigned k = 0; k < COMPLETIONS; k++) begin
+        drops = drops + FILL_W'(drop_counted_q[k] && (drop_bucket_q[k] == bucket_t'(b)));
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -147,16 +152,21 @@ module edg_arbiter_inflight
 
   // head lookup
   always_comb begin
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+    for (int unsigned h = 0; h < LOOKUPS; h++) begin
       head_busy_o[h] = bucket_busy[bucket_of(head_line_i[h])];
     end
   end
 
-  // host entries in flight, for the start drain
+  // host and eviction entries in flight, for the start drain
   logic [TRACKER_COUNT_W-1:0] host_count_q;
   logic [TRACKER_COUNT_W-1:0] host_drops;
 
-  assign host_drops = TRACKER_COUNT_W'(drop_host_q[0]) + TRACKER_COUNT_W'(drop_host_q[1]);
+  always_comb begin
+    host_drops = '0;
+    for (int unsigned k = 0; k < COMPLETIONS; k++) begin
+      host_drops = host_drops + TRACKER_COUNT_W'(drop_host_q[k]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,6 +3,7 @@ module edg_arbiter_sva
 #(
     parameter  int unsigned NUM_HOSTS = 8,
     parameter  int unsigned TRACKERS  = 192,
+    parameter  bit          COHERENT  = 1'b1,
     localparam int unsigned BUCKETS   = 2048,
     localparam int unsigned BUCKET_W  = $clog2(BUCKETS)
 ) (
@@ -16,7 +17,7 @@ module edg_arbiter_sva
     input logic tracker_arbiter_log_entry_ok_i,
     input logic [TRACKER_ID_W-1:0] tracker_arbiter_free_entry_i,
     input logic hazard_arbiter_ready_i,
-    input logic [1:0] tracker_arbiter_second_done_i,
+    input logic [COMPLETE_PORTS-1:0] tracker_arbiter_second_done_i,
     input logic [INFLIGHT_W-1:0] regs_arbiter_inflight_limit_i,
     input logic log_arbiter_request_i,
     input logic log_arbiter_urgent_i,
@@ -32,33 +33,43 @@ module edg_arbiter_sva
     input logic arbiter_tracker_alloc_o,
     input logic [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester_o,
     input grant_t arbiter_grant_o,
-    input logic [NUM_HOSTS:0] pick_candidate,
-    input logic [NUM_HOSTS:0] first_class_q,
-    input logic [NUM_HOSTS:0] pick,
+    input logic [NUM_HOSTS+1:0] pick_candidate,
+    input logic [NUM_HOSTS+1:0] first_class_q,
+    input logic [NUM_HOSTS+1:0] pick,
     input logic first_valid,
     input logic [INFLIGHT_W-1:0] inflight_q,
     input logic [TIME_W-1:0] regs_arbiter_time_i,
     input trace_channel_command_t trace_arbiter_command_i,
-    input complete_t [1:0] tracker_arbiter_complete_i,
+    input complete_t [COMPLETE_PORTS-1:0] tracker_arbiter_complete_i,
     input logic [SEQ_W-1:0] arbiter_log_next_seq_o,
     input logic bucket_raise,
     input logic [BUCKET_W-1:0] bucket_raised,
-    input logic [1:0] bucket_drop,
-    input logic [1:0][BUCKET_W-1:0] bucket_dropped,
+    input logic [COMPLETE_PORTS-1:0] bucket_drop,
+    input logic [COMPLETE_PORTS-1:0][BUCKET_W-1:0] bucket_dropped,
     input logic [1:0] bucket_fill[BUCKETS],
     input logic prior_raise,
-    input logic [1:0] prior_drop,
+    input logic [COMPLETE_PORTS-1:0] prior_drop,
     input logic [TRACKER_COUNT_W-1:0] prior_count,
     input logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] regs_arbiter_weight_i,
     input logic [WEIGHT_W-1:0] regs_arbiter_log_weight_i,
     input logic [NUM_HOSTS:0][WEIGHT_W:0] deficit,
     input logic [NUM_HOSTS-1:0] head_ok,
     input logic [NUM_HOSTS-1:0] capture_ok,
-    input logic inflight_room
+    input logic inflight_room,
+    input logic [NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] filter_arbiter_slots_i,
+    input victim_offer_t filter_arbiter_evict_i,
+    input walk_slot_t filter_arbiter_walk_i,
+    input logic tracker_arbiter_evict_entry_ok_i,
+    input logic replay_arbiter_lost_i,
+    input logic arbiter_filter_capture_walk_o,
+    input walk_done_t filter_arbiter_walk_done_i
 );
 
-  localparam int unsigned REQUESTERS = NUM_HOSTS + 1;
+  localparam int unsigned REQUESTERS = NUM_HOSTS + 2;
+  localparam int unsigned SECOND_REQUESTERS = NUM_HOSTS + 1;
+  localparam int unsigned EVICT = NUM_HOSTS + 1;
   localparam logic [REQUESTER_ID_W-1:0] LOG_ID = REQUESTER_ID_W'(NUM_HOSTS);
+  localparam logic [REQUESTER_ID_W-1:0] EVICT_ID = REQUESTER_ID_W'(EVICT);
   localparam int unsigned WAIT_W = $clog2(REQUESTERS + 1);
 
   default clocking @(posedge clk);
@@ -74,9 +85,11 @@ module edg_arbiter_sva
   logic [REQUESTERS-1:0] granted;
   logic [REQUESTERS-1:0] first_waiting;
   logic                  second_granted;
+  logic                  evict_granted;
 
-  assign granted        = {arbiter_log_grant_o, arbiter_ingress_pop_o};
-  assign first_waiting  = pick_candidate & first_class_q;
+  assign evict_granted = arbiter_tracker_alloc_o && (arbiter_tracker_alloc_requester_o == EVICT_ID);
+  assign granted = {evict_granted, arbiter_log_grant_o, arbiter_ingress_pop_o};
+  assign first_waiting = pick_candidate & first_class_q;
   assign second_granted = arbiter_tracker_alloc_o && !first_valid;
 
   // gate match as the arbiter saw it
@@ -182,7 +195,8 @@ module edg_arbiter_sva
   a_grant_valid :
   assert property (arbiter_grant_o.valid == (granted_q != '0));
   a_grant_header :
-  assert property (arbiter_grant_o.valid |-> arbiter_grant_o.header == pick_header_q);
+  assert property (arbiter_grant_o.valid && !granted_q[EVICT] |->
+                   arbiter_grant_o.header == pick_header_q);
   a_grant_entry :
   assert property (arbiter_grant_o.valid |-> arbiter_grant_o.entry == free_entry_q);
 
@@ -209,7 +223,7 @@ module edg_arbiter_sva
     end
 
     a_first_wait_bound :
-    assert property (wait_count_q <= WAIT_W'(NUM_HOSTS));
+    assert property (wait_count_q <= WAIT_W'(REQUESTERS - 1));
   end
 
   // eligibility of a host grant
@@ -237,8 +251,12 @@ module edg_arbiter_sva
   assert property (granted_q[NUM_HOSTS] |->
                    arbiter_grant_o.seq == '0 && arbiter_grant_o.first_class == urgent_qq);
 
-  a_replay_grant :
-  assert property (arbiter_replay_grant_o == (replay_active_q && arbiter_ingress_pop_o != '0));
+  a_replay_grant_host :
+  assert property (arbiter_ingress_pop_o != '0 |-> arbiter_replay_grant_o == replay_active_q);
+  a_replay_grant_none :
+  assert property (arbiter_replay_grant_o |-> arbiter_ingress_pop_o != '0 || evict_granted);
+  a_replay_grant_evict :
+  assert property (arbiter_replay_grant_o && evict_granted |-> replay_active_q);
 
   // first class ahead, and no idle cycle while anyone is eligible
   a_first_class_ahead :
@@ -270,8 +288,13 @@ module edg_arbiter_sva
   logic [INFLIGHT_W:0] inflight_ceiling;
   logic                second_granted_q;
 
-  assign done_count = (INFLIGHT_W + 1)'(tracker_arbiter_second_done_i[0]) +
-      (INFLIGHT_W + 1)'(tracker_arbiter_second_done_i[1]);
+  always_comb begin
+    done_count = '0;
+    for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
+      done_count = done_count + (INFLIGHT_W + 1)'(tracker_arbiter_second_done_i[k]);
+    end
+  end
+
   assign inflight_ceiling = (INFLIGHT_W + 1)'(inflight_q) + (INFLIGHT_W + 1)'(second_granted);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,7 +336,7 @@ module edg_arbiter_sva
 
   always_comb begin
     completing = '0;
-    for (int unsigned k = 0; k < 2; k++) begin
+    for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
       if (tracker_arbiter_complete_i[k].valid) begin
         completing[tracker_arbiter_complete_i[k].entry] = 1'b1;
       end
@@ -378,10 +401,10 @@ module edg_arbiter_sva
   a_next_seq :
   assert property (arbiter_log_next_seq_o == expected_seq_q + SEQ_W'(host_grant));
 
-  // no host grant while a command committed before the start is in flight
+  // no host or eviction grant while a command committed before the start is in flight
   a_drain_prior :
   assert property (trace_arbiter_command_i.capturing && !trace_arbiter_command_i.start &&
-                   arbiter_ingress_pop_o != '0 |-> prior_busy_q == '0);
+                   (arbiter_ingress_pop_o != '0 || evict_granted) |-> prior_busy_q == '0);
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rule
     a_rule_no_repeat :
@@ -397,13 +420,26 @@ module edg_arbiter_sva
   // bucket counts hold at most three entries and never fall below zero
   a_bucket_no_overflow :
   assert property (bucket_raise |-> bucket_fill[bucket_raised] != 2'd3);
+  logic [COMPLETE_PORTS-1:0] bucket_drop_fits;
+  logic [              31:0] prior_drops;
+
+  always_comb begin
+    prior_drops = '0;
+    for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
+      int unsigned same;
+      same = 0;
+      for (int unsigned j = 0; j < COMPLETE_PORTS; j++) begin
+        if (bucket_drop[j] && (bucket_dropped[j] == bucket_dropped[k])) same++;
+      end
+      bucket_drop_fits[k] = !bucket_drop[k] || (32'(bucket_fill[bucket_dropped[k]]) >= same);
+      prior_drops = prior_drops + 32'(prior_drop[k]);
+    end
+  end
+
   a_bucket_no_underflow :
-  assert property ((bucket_drop[0] |-> bucket_fill[bucket_dropped[0]] != 2'd0) and
-                   (bucket_drop[1] |-> bucket_fill[bucket_dropped[1]] != 2'd0) and
-                   (bucket_drop == 2'b11 && bucket_dropped[0] == bucket_dropped[1] |->
-                    bucket_fill[bucket_dropped[0]] >= 2'd2));
+  assert property (&bucket_drop_fits);
   a_prior_no_underflow :
-  assert property (32'(prior_drop[0]) + 32'(prior_drop[1]) <= 32'(prior_count));
+  assert property (prior_drops <= 32'(prior_count));
   a_prior_no_overflow :
   assert property (prior_raise |-> 32'(prior_count) < TRACKERS);
 
@@ -416,11 +452,11 @@ module edg_arbiter_sva
     return (weight == '0) ? '0 : (bound_t'(weight) << 1) - 1'b1;
   endfunction
 
-  logic [REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight;
-  logic [REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight_q;
-  logic                                weights_changed;
-  logic                                deficits_capped;
-  logic                                weights_settled_q;
+  logic [SECOND_REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight;
+  logic [SECOND_REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight_q;
+  logic                                       weights_changed;
+  logic                                       deficits_capped;
+  logic                                       weights_settled_q;
 
   assign requester_weight[NUM_HOSTS-1:0] = regs_arbiter_weight_i;
   assign requester_weight[NUM_HOSTS]     = regs_arbiter_log_weight_i;
@@ -430,7 +466,7 @@ module edg_arbiter_sva
   // wait until every deficit is within two quanta of the weights in force.
   always_comb begin
     deficits_capped = 1'b1;
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+    for (int unsigned r = 0; r < SECOND_REQUESTERS; r++) begin
       if ((deficit[r] != '0) && (bound_t'(deficit[r]) + 1'b1 > quanta(requester_weight[r]))) begin
         deficits_capped = 1'b0;
       end
@@ -454,7 +490,7 @@ module edg_arbiter_sva
   a_deficit_capped :
   assert property (weights_settled_q && !weights_changed |-> deficits_capped);
 
-  for (genvar r = 0; r < REQUESTERS; r++) begin : g_second_wait
+  for (genvar r = 0; r < SECOND_REQUESTERS; r++) begin : g_second_wait
     bound_t second_bound;
     bound_t second_wait_q;
     logic   second_waiting;
@@ -462,7 +498,7 @@ module edg_arbiter_sva
 
     always_comb begin
       second_bound = '0;
-      for (int unsigned q = 0; q < REQUESTERS; q++) begin
+      for (int unsigned q = 0; q < SECOND_REQUESTERS; q++) begin
         if (q != r) second_bound = second_bound + quanta(requester_weight[q]);
       end
     end
@@ -493,11 +529,13 @@ module edg_arbiter_sva
   // eligibility terms hold, is granted in the next cycle unless the log requester is
   logic [NUM_HOSTS-1:0] replay_matched;
   logic [NUM_HOSTS-1:0] replay_ready;
+  logic [NUM_HOSTS-1:0] slot_free;
+  logic [NUM_HOSTS-1:0] lookup_free;
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       replay_matched[h] = replay_arbiter_active_i && gate_match[h] &&
-          ingress_arbiter_head_i[h].valid && (arbiter_ingress_pop_o == '0);
+          ingress_arbiter_head_i[h].valid && (arbiter_ingress_pop_o == '0) && !evict_granted;
       replay_ready[h] = head_ok[h] && capture_ok[h] && qos_arbiter_max_ok_i[h] &&
           hazard_arbiter_ready_i && !log_arbiter_hold_i &&
           (qos_arbiter_min_ok_i[h] || inflight_room);
@@ -506,12 +544,121 @@ module edg_arbiter_sva
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_replay_progress
     a_replay_matched_granted :
-    assert property (replay_matched[h] && replay_ready[h] ##1 tracker_arbiter_entry_ok_i[h] |->
+    assert property (replay_matched[h] && replay_ready[h] ##1
+                     tracker_arbiter_entry_ok_i[h] && slot_free[h] && lookup_free[h] |->
                      arbiter_ingress_pop_o[h] || arbiter_log_grant_o);
 
     c_replay_matched_granted :
     cover property (replay_matched[h] && replay_ready[h] ##1 arbiter_ingress_pop_o[h]);
   end
+
+  // victim slots, walk steps and the eviction requester
+  logic          [NUM_HOSTS-1:0] head_coherent;
+  logic          [NUM_HOSTS-1:0] head_caches;
+  logic          [NUM_HOSTS-1:0] caches_granted_q;
+  logic                          lookup_granted;
+  logic                          lookup_granted_q;
+  logic                          evict_granted_q;
+  logic                          lookup_stop;
+  victim_offer_t                 offer_q;
+  logic                          evict_gate_q;
+  logic                          replay_valid_q;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      head_coherent[h] = ingress_arbiter_head_i[h].valid &&
+          ingress_arbiter_head_i[h].header.coherent;
+      head_caches[h] = head_coherent[h] &&
+          ((ingress_arbiter_head_i[h].header.opcode == OP_RDS) ||
+           (ingress_arbiter_head_i[h].header.opcode == OP_RDO));
+      slot_free[h] = !COHERENT || !head_caches[h] ||
+          (32'(filter_arbiter_slots_i[h]) > 32'(caches_granted_q[h]));
+    end
+  end
+
+  assign lookup_stop = COHERENT && (filter_arbiter_walk_i.step ||
+      (filter_arbiter_walk_i.walking && lookup_granted_q));
+  assign lookup_free = ~(head_coherent &{NUM_HOSTS{lookup_stop && COHERENT}});
+  assign lookup_granted = ((arbiter_ingress_pop_o & head_coherent) != '0) || evict_granted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      caches_granted_q <= '0;
+      lookup_granted_q <= 1'b0;
+      evict_granted_q  <= 1'b0;
+      offer_q          <= '0;
+      evict_gate_q     <= 1'b0;
+      replay_valid_q   <= 1'b0;
+    end else begin
+      caches_granted_q <= arbiter_ingress_pop_o & head_caches;
+      lookup_granted_q <= lookup_granted;
+      evict_granted_q <= evict_granted;
+      offer_q <= filter_arbiter_evict_i;
+      evict_gate_q     <= (replay_arbiter_opcode_i == OP_EVICT) &&
+          (replay_arbiter_line_i == filter_arbiter_evict_i.line) &&
+          (replay_arbiter_lost_i == filter_arbiter_evict_i.lost);
+      replay_valid_q <= replay_arbiter_valid_i;
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_filter_host
+    a_slot_at_pick :
+    assert property (arbiter_ingress_pop_o[h] |-> slot_free[h]);
+    a_step_no_coherent :
+    assert property (arbiter_ingress_pop_o[h] |-> lookup_free[h]);
+  end
+
+  a_evict_never_twice :
+  assert property (evict_granted |-> !evict_granted_q);
+  a_evict_step :
+  assert property (evict_granted |-> !lookup_stop);
+  a_evict_eligible :
+  assert property (evict_granted |-> filter_arbiter_evict_i.valid &&
+                   tracker_arbiter_evict_entry_ok_i && hazard_ready_q && !hold_q &&
+                   (!rule_q || filter_arbiter_evict_i == offer_q));
+  a_evict_first_class :
+  assert property (evict_granted |-> first_valid);
+  a_evict_grant :
+  assert property (granted_q[EVICT] |->
+                   arbiter_grant_o.header.opcode == OP_EVICT && arbiter_grant_o.header.coherent &&
+                   arbiter_grant_o.header.line == offer_q.line &&
+                   arbiter_grant_o.header.lost == offer_q.lost &&
+                   arbiter_grant_o.header.tag == '0 && arbiter_grant_o.first_class &&
+                   arbiter_grant_o.header.arrival == time_q);
+  a_evict_replay_gate :
+  assert property (evict_granted && replay_active_q && replay_valid_q |->
+                   evict_gate_q && !granted_q[EVICT] && (pop_q == '0));
+  a_replay_no_host_after_evict :
+  assert property (arbiter_ingress_pop_o != '0 && replay_active_q |-> !evict_granted_q);
+
+  // capture start walk: one pulse, and no host grant until its capture done
+  logic capture_walking_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_walking_q <= 1'b0;
+    end else if (trace_arbiter_command_i.start || trace_arbiter_command_i.stop ||
+                 !trace_arbiter_command_i.capturing) begin
+      capture_walking_q <= 1'b0;
+    end else if (arbiter_filter_capture_walk_o) begin
+      capture_walking_q <= 1'b1;
+    end else if (filter_arbiter_walk_done_i.valid &&
+                 (filter_arbiter_walk_done_i.reason == WALK_CAPTURE)) begin
+      capture_walking_q <= 1'b0;
+    end
+  end
+
+  a_capture_walk_once :
+  assert property (arbiter_filter_capture_walk_o |-> !capture_walking_q &&
+                   trace_arbiter_command_i.capturing);
+
+  // without the filter nothing is evicted and no walk is started
+  if (!COHERENT) begin : g_no_filter
+    a_no_eviction :
+    assert property (!evict_granted && !arbiter_filter_capture_walk_o);
+  end
+  a_capture_walk_hold :
+  assert property (capture_walking_q |-> arbiter_ingress_pop_o == '0);
 
   // coverage
   c_back_to_back :
@@ -535,7 +682,8 @@ endmodule
 
 bind edg_arbiter edg_arbiter_sva #(
     .NUM_HOSTS(NUM_HOSTS),
-    .TRACKERS (TRACKERS)
+    .TRACKERS (TRACKERS),
+    .COHERENT (COHERENT)
 ) u_arbiter_sva (
     .clk                              (clk),
     .rst_n                            (rst_n),
@@ -585,5 +733,12 @@ bind edg_arbiter edg_arbiter_sva #(
     .deficit                          (u_dwrr.deficit_q),
     .head_ok                          (head_ok),
     .capture_ok                       (capture_ok),
-    .inflight_room                    (inflight_room)
+    .inflight_room                    (inflight_room),
+    .filter_arbiter_slots_i           (filter_arbiter_slots_i),
+    .filter_arbiter_evict_i           (filter_arbiter_evict_i),
+    .filter_arbiter_walk_i            (filter_arbiter_walk_i),
+    .tracker_arbiter_evict_entry_ok_i (tracker_arbiter_evict_entry_ok_i),
+    .replay_arbiter_lost_i            (replay_arbiter_lost_i),
+    .arbiter_filter_capture_walk_o    (arbiter_filter_capture_walk_o),
+    .filter_arbiter_walk_done_i       (filter_arbiter_walk_done_i)
 );

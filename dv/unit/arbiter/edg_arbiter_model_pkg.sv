@@ -9,12 +9,21 @@ package edg_arbiter_model_pkg;
   localparam int HOLD_AGE = 8;
   localparam int FLUSH_CYCLES = 2;
   localparam int SETTLE_CYCLES = 4;
+  localparam int PASS_CYCLES = 3;
+  localparam int COMPLETIONS = 3;
+  localparam int VICTIM_SLOT_COUNT = 2;
+  localparam int OPCODE_RDS = 3;
+  localparam int OPCODE_RDO = 4;
+  localparam int OPCODE_EVICT = 7;
+  localparam int REASON_CAPTURE = 3;
   localparam longint unsigned TIME_MASK = (64'd1 << 48) - 1;
 
   typedef enum {
     DRAIN_DONE,
     DRAIN_FLUSH,
-    DRAIN_PRECUT
+    DRAIN_PRECUT,
+    DRAIN_PASS,
+    DRAIN_WALK
   } drain_t;
 
   // hash bucket of a pool line: its 11-bit fields from bit 0 up, folded by XOR
@@ -31,6 +40,8 @@ package edg_arbiter_model_pkg;
     bit              head_valid[MAX_REQUESTERS];
     bit              head_more[MAX_REQUESTERS];
     int unsigned     head_opcode[MAX_REQUESTERS];
+    bit              head_coherent[MAX_REQUESTERS];
+    int unsigned     slots[MAX_REQUESTERS];
     longint unsigned head_line[MAX_REQUESTERS];
     bit              min_ok[MAX_REQUESTERS];
     bit              max_ok[MAX_REQUESTERS];
@@ -55,9 +66,18 @@ package edg_arbiter_model_pkg;
     bit              stop;
     bit              hold_young;
     longint unsigned cut;
-    bit              complete_valid[2];
-    int unsigned     complete_entry[2];
+    bit              complete_valid[COMPLETIONS];
+    int unsigned     complete_entry[COMPLETIONS];
     int unsigned     free_entry;
+    bit              victim_valid;
+    longint unsigned victim_line;
+    bit              victim_lost;
+    bit              evict_entry_ok;
+    bit              walking;
+    bit              step;
+    bit              replay_lost;
+    bit              walk_done;
+    int unsigned     walk_done_reason;
   } cycle_t;
 
   // a committed command as the capture rule sees it
@@ -70,17 +90,29 @@ package edg_arbiter_model_pkg;
     int              done_cycle;
   } entry_t;
 
-  // reference arbiter of one channel: nine requesters, the log requester last
+  // reference arbiter of one channel: the hosts, the log requester, then the eviction requester
   class edg_arbiter_model;
     int hosts;
     int requesters;
+    int second_requesters;
     int log_id;
+    int evict_id;
+    bit coherent;
 
     // eligibility and class as registered at the end of the previous cycle
     bit eligible[MAX_REQUESTERS];
     bit first_class[MAX_REQUESTERS];
     bit replay_active_previous;
+    bit replay_fresh_previous;
+    bit evict_gated_previous;
     int inflight;
+
+    // filter terms of the last pick and the victim it was judged on
+    bit slot_pick_previous[MAX_REQUESTERS];
+    bit lookup_pick_previous;
+    longint unsigned victim_line_previous;
+    bit victim_lost_previous;
+    bit victim_checked_previous;
 
     // capture rule, drain and flags registered for the pick
     int cycle;
@@ -89,6 +121,8 @@ package edg_arbiter_model_pkg;
     bit logged_next;
     drain_t drain;
     int since_start;
+    int pass_count;
+    int walks_pending;
     bit head_kept[MAX_REQUESTERS];
     bit head_precut[MAX_REQUESTERS];
     bit picked_host_previous;
@@ -101,10 +135,13 @@ package edg_arbiter_model_pkg;
     int turn_start;
     int deficit[MAX_REQUESTERS];
 
-    function new(int hosts);
+    function new(int hosts, bit coherent = 1);
       this.hosts = hosts;
-      requesters = hosts + 1;
+      this.coherent = coherent;
+      requesters = hosts + 2;
+      second_requesters = hosts + 1;
       log_id = hosts;
+      evict_id = hosts + 1;
       reset();
     endfunction
 
@@ -113,8 +150,15 @@ package edg_arbiter_model_pkg;
         eligible[r] = 0;
         first_class[r] = 0;
         deficit[r] = 0;
+        slot_pick_previous[r] = 0;
       end
       replay_active_previous = 0;
+      replay_fresh_previous = 0;
+      evict_gated_previous = 0;
+      lookup_pick_previous = 0;
+      victim_line_previous = 0;
+      victim_lost_previous = 0;
+      victim_checked_previous = 0;
       inflight = 0;
       cycle = 0;
       foreach (entries[e]) begin
@@ -125,6 +169,8 @@ package edg_arbiter_model_pkg;
       logged_next = 0;
       drain = DRAIN_DONE;
       since_start = 0;
+      pass_count = 0;
+      walks_pending = 0;
       foreach (head_kept[h]) begin
         head_kept[h]   = 0;
         head_precut[h] = 0;
@@ -137,16 +183,46 @@ package edg_arbiter_model_pkg;
       turn_start = 0;
     endfunction
 
-    // registered eligibility, then the live tracker entry and log request
+    function bit caches(const ref cycle_t in, int h);
+      return coherent && in.head_valid[h] && in.head_coherent[h] &&
+          (in.head_opcode[h] == OPCODE_RDS || in.head_opcode[h] == OPCODE_RDO);
+    endfunction
+
+    // a walk step, or the lookup picked in the last cycle while a walk runs
+    function bit lookup_blocked(const ref cycle_t in);
+      return coherent && (in.step || (in.walking && lookup_pick_previous));
+    endfunction
+
+    // a host is a lookup when its head is on a coherent extent
+    function bit lookup(const ref cycle_t in, int r);
+      if (r == evict_id) return 1;
+      if (r == log_id) return 0;
+      return coherent && in.head_valid[r] && in.head_coherent[r];
+    endfunction
+
+    // free victim slots of host h less the pick of the last cycle, which the count lacks
+    function bit slot_free(const ref cycle_t in, int h);
+      return int'(in.slots[h]) > (slot_pick_previous[h] ? 1 : 0);
+    endfunction
+
+    // registered eligibility, then the live tracker entry, log request, slot, walk and victim
     function bit candidate(const ref cycle_t in, int r);
       if (r == log_id) return eligible[r] && in.log_entry_ok && in.log_request;
+      if (r == evict_id) begin
+        return eligible[r] && coherent && in.evict_entry_ok && in.victim_valid &&
+            (!victim_checked_previous || (in.victim_line == victim_line_previous &&
+                                          in.victim_lost == victim_lost_previous)) &&
+            !lookup_blocked(in);
+      end
+      if (caches(in, r) && !slot_free(in, r)) return 0;
+      if (lookup(in, r) && lookup_blocked(in)) return 0;
       return eligible[r] && in.entry_ok[r];
     endfunction
 
     // first requester of a set at or after a start position, in circular order
-    function int search(bit set[MAX_REQUESTERS], int start);
-      for (int step = 0; step < requesters; step++) begin
-        int r = (start + step) % requesters;
+    function int search(bit set[MAX_REQUESTERS], int start, int count);
+      for (int step = 0; step < count; step++) begin
+        int r = (start + step) % count;
         if (set[r]) return r;
       end
       return NONE;
@@ -163,35 +239,54 @@ package edg_arbiter_model_pkg;
       is_first = 0;
       for (int r = 0; r < MAX_REQUESTERS; r++) begin
         bit c = (r < requesters) && candidate(in, r);
+        bit second = c && !first_class[r] && r < second_requesters;
         first_set[r] = c && first_class[r];
-        weighted_set[r] = c && !first_class[r] && in.weight[r] != 0;
-        zero_set[r] = c && !first_class[r] && in.weight[r] == 0;
+        weighted_set[r] = second && in.weight[r] != 0;
+        zero_set[r] = second && in.weight[r] == 0;
         any_first |= first_set[r];
         any_weighted |= weighted_set[r];
         any_zero |= zero_set[r];
       end
       if (any_first) begin
         is_first = 1;
-        return search(first_set, first_start);
+        return search(first_set, first_start, requesters);
       end
       if (any_weighted) begin
         if (turn_holder != NONE && weighted_set[turn_holder]) return turn_holder;
-        return search(weighted_set, turn_holder != NONE ? turn_holder + 1 : turn_start);
+        return search(
+            weighted_set, turn_holder != NONE ? turn_holder + 1 : turn_start, second_requesters
+        );
       end
-      if (any_zero) return search(zero_set, zero_start);
+      if (any_zero) return search(zero_set, zero_start, second_requesters);
       return NONE;
+    endfunction
+
+    // whether a grant of the replay gate moves it on, as opposed to a start-walk eviction
+    function bit replay_grant(int picked);
+      if (picked == NONE || picked == log_id) return 0;
+      if (picked == evict_id) return evict_gated_previous;
+      return replay_active_previous;
+    endfunction
+
+    // the capture walk starts in this cycle
+    function bit walk_start(const ref cycle_t in);
+      return coherent && drain == DRAIN_PASS && pass_count == PASS_CYCLES - 1 && !in.stop &&
+          !in.start;
     endfunction
 
     // end of cycle: move the round robin state and register the next eligibility
     function void commit(const ref cycle_t in, int picked, bit is_first);
       bit second = (picked != NONE) && !is_first;
       bit room;
-      bit host_picked = (picked != NONE) && (picked != log_id);
+      bit commit_picked = (picked != NONE) && (picked != log_id);
+      bit fresh;
+      bit gated;
+      bit evict_gate_ok;
 
       if (picked != NONE && is_first) begin
         first_start = (picked + 1) % requesters;
       end else if (second && in.weight[picked] == 0) begin
-        zero_start = (picked + 1) % requesters;
+        zero_start = (picked + 1) % second_requesters;
       end else if (second) begin
         // deficit round robin with one-line requests: a turn adds the weight to what is left,
         // at most two quanta in all, and each grant takes one line
@@ -204,19 +299,19 @@ package edg_arbiter_model_pkg;
         deficit[picked] -= 1;
         if (deficit[picked] == 0) begin
           turn_holder = NONE;
-          turn_start  = (picked + 1) % requesters;
+          turn_start  = (picked + 1) % second_requesters;
         end
       end
 
       // a requester with nothing queued keeps no deficit
-      for (int r = 0; r < requesters; r++) begin
+      for (int r = 0; r < second_requesters; r++) begin
         bit present = (r == log_id) ? in.log_request : in.head_valid[r];
         bit charged = second && picked == r && in.weight[r] != 0;
         if (!present && !charged) begin
           deficit[r] = 0;
           if (turn_holder == r) begin
             turn_holder = NONE;
-            turn_start  = (r + 1) % requesters;
+            turn_start  = (r + 1) % second_requesters;
           end
         end
       end
@@ -225,9 +320,18 @@ package edg_arbiter_model_pkg;
       inflight = inflight + (second ? 1 : 0) - int'(in.second_done);
       room = inflight < int'(in.inflight_limit);
 
+      // the replay start walk is evicted before the first record, without a match
+      fresh = in.replay_active && !in.replay_valid && (replay_fresh_previous ||
+                                                       !replay_active_previous);
+      gated = in.replay_active && !fresh;
+      evict_gate_ok = !gated || (in.replay_valid && !commit_picked &&
+                                 in.replay_opcode == OPCODE_EVICT &&
+                                 in.replay_line == in.victim_line &&
+                                 in.replay_lost == in.victim_lost);
+
       for (int h = 0; h < hosts; h++) begin
         bit head_ok = in.head_valid[h] && (picked != h || in.head_more[h]);
-        bit gate_ok = !in.replay_active || (in.replay_valid && !host_picked &&
+        bit gate_ok = !in.replay_active || (in.replay_valid && !commit_picked &&
                                             in.replay_host == h &&
                                             in.head_opcode[h] == in.replay_opcode &&
                                             in.head_line[h] == in.replay_line);
@@ -235,10 +339,20 @@ package edg_arbiter_model_pkg;
             in.hazard_ready && !in.log_hold && (in.min_ok[h] || room);
         first_class[h] = in.min_ok[h];
       end
+      eligible[evict_id] = coherent && in.victim_valid && picked != evict_id && evict_gate_ok &&
+          capture_evict_ok(in, picked) && in.hazard_ready && !in.log_hold;
+      first_class[evict_id] = 1;
+      for (int h = 0; h < hosts; h++) slot_pick_previous[h] = (picked == h) && caches(in, h);
+      lookup_pick_previous = picked != NONE && lookup(in, picked);
+      victim_line_previous = in.victim_line;
+      victim_lost_previous = in.victim_lost;
+      victim_checked_previous = in.capturing || in.replay_active;
       capture_commit(in, picked);
       eligible[log_id] = in.hazard_ready && (in.log_urgent || room);
       first_class[log_id] = in.log_urgent;
       replay_active_previous = in.replay_active;
+      replay_fresh_previous = fresh;
+      evict_gated_previous = gated;
       cycle++;
     endfunction
 
@@ -253,10 +367,14 @@ package edg_arbiter_model_pkg;
       return entries[e].done_cycle == NONE || entries[e].done_cycle > cycle - 2;
     endfunction
 
-    // the line of a head is reported in flight when it equals the line of this cycle's or the
-    // last cycle's host pick, or when its bucket holds a command committed under the rule
+    function longint unsigned picked_line(const ref cycle_t in, int picked);
+      return (picked == evict_id) ? in.victim_line : in.head_line[picked];
+    endfunction
+
+    // a line is reported in flight when it equals the line of this cycle's or the last cycle's
+    // host or eviction pick, or when its bucket holds a command committed under the rule
     function bit reported_in_flight(longint unsigned line, int picked, const ref cycle_t in);
-      if (picked != NONE && picked != log_id && in.head_line[picked] == line) return 1;
+      if (picked != NONE && picked != log_id && picked_line(in, picked) == line) return 1;
       if (picked_host_previous && picked_line_previous == line) return 1;
       foreach (entries[e]) begin
         if (counted(e, 1) && bucket_of(entries[e].line) == bucket_of(line)) return 1;
@@ -271,6 +389,10 @@ package edg_arbiter_model_pkg;
       return 0;
     endfunction
 
+    function bit flush_hold(const ref cycle_t in);
+      return in.start || (in.capturing && drain == DRAIN_FLUSH);
+    endfunction
+
     function bit capture_ok(const ref cycle_t in, int h, int picked);
       bit ok = 1;
       longint unsigned age;
@@ -282,9 +404,17 @@ package edg_arbiter_model_pkg;
       age = (in.time_now - in.head_arrival[h]) & 64'hffff;
       // the arrival of the entry behind a picked head is not known in time either
       if (in.hold_young && (age < HOLD_AGE - 1 || picked == h)) ok = 0;
-      if (in.start || (in.capturing && drain == DRAIN_FLUSH)) ok = 0;
-      if (in.capturing && drain == DRAIN_PRECUT && !(head_kept[h] && head_precut[h])) ok = 0;
+      if (flush_hold(in)) ok = 0;
+      if (in.capturing && (drain == DRAIN_PRECUT || drain == DRAIN_PASS || drain == DRAIN_WALK) &&
+          !(head_kept[h] && head_precut[h])) begin
+        ok = 0;
+      end
       return ok;
+    endfunction
+
+    function bit capture_evict_ok(const ref cycle_t in, int picked);
+      if (rule_on(in) && reported_in_flight(in.victim_line, picked, in)) return 0;
+      return !flush_hold(in);
     endfunction
 
     // drain steps, the flags of the next pick and the commands in flight
@@ -292,17 +422,26 @@ package edg_arbiter_model_pkg;
       bit strict_pick = strict_next;
       bit flush_over = since_start >= FLUSH_CYCLES && !host_in_flight();
       bit precut_over = since_start >= SETTLE_CYCLES;
+      bit started = walk_start(in);
+      bit done = coherent && in.walk_done && in.walk_done_reason == REASON_CAPTURE &&
+          walks_pending != 0;
       drain_t drain_next = drain;
       for (int h = 0; h < hosts; h++) begin
         if (in.head_valid[h] && !(head_kept[h] && !head_precut[h])) precut_over = 0;
       end
+      walks_pending = walks_pending + (started ? 1 : 0) - (done ? 1 : 0);
       if (in.stop) drain_next = DRAIN_DONE;
       else if (in.start) drain_next = DRAIN_FLUSH;
       else if (drain == DRAIN_FLUSH && flush_over) drain_next = DRAIN_PRECUT;
-      else if (drain == DRAIN_PRECUT && precut_over) drain_next = DRAIN_DONE;
+      else if (drain == DRAIN_PRECUT && precut_over)
+        drain_next = coherent ? DRAIN_PASS : DRAIN_DONE;
+      else if (drain == DRAIN_PASS && pass_count == PASS_CYCLES - 1) drain_next = DRAIN_WALK;
+      else if (drain == DRAIN_WALK && walks_pending == 0) drain_next = DRAIN_DONE;
 
       strict_next = rule_on(in);
-      logged_next = in.capturing && !in.start && !in.stop && drain == DRAIN_DONE;
+      logged_next = in.capturing && !in.start && !in.stop && drain_next == DRAIN_DONE;
+      if (drain != DRAIN_PASS) pass_count = 0;
+      else if (pass_count < PASS_CYCLES - 1) pass_count++;
       drain = drain_next;
       if (in.start) since_start = 1;
       else if (since_start < SETTLE_CYCLES) since_start++;
@@ -312,9 +451,9 @@ package edg_arbiter_model_pkg;
         head_precut[h] = (((in.head_arrival[h] - in.cut) & TIME_MASK) >> 47) != 0;
       end
       picked_host_previous = picked != NONE && picked != log_id;
-      picked_line_previous = picked_host_previous ? in.head_line[picked] : 0;
+      picked_line_previous = picked_host_previous ? picked_line(in, picked) : 0;
 
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < COMPLETIONS; k++) begin
         if (in.complete_valid[k]) entries[in.complete_entry[k]].done_cycle = cycle;
       end
       if (picked != NONE) begin
@@ -322,7 +461,7 @@ package edg_arbiter_model_pkg;
         entry.busy = 1;
         entry.host = picked != log_id;
         entry.strict = entry.host && strict_pick;
-        entry.line = entry.host ? in.head_line[picked] : 0;
+        entry.line = entry.host ? picked_line(in, picked) : 0;
         entry.pick_cycle = cycle;
         entry.done_cycle = NONE;
         entries[in.free_entry] = entry;
