@@ -17,12 +17,13 @@ module edg_extent_table
     input  logic           [NUM_HOSTS-1:0] ingress_extent_idle_i,
     output logic                           extent_init_done_o,
 
-    // completions at memory, read and write side of every channel
-    input epoch_done_t [NUM_CHANNELS-1:0][1:0] tracker_extent_done_i,
+    // completions of every channel
+    input epoch_done_t [NUM_CHANNELS-1:0][COMPLETE_PORTS-1:0] tracker_extent_done_i,
 
-    // filter walk of a coherent release
-    output extent_walk_t extent_filter_walk_o,
-    input  logic         filter_extent_walk_done_i,
+    // filter walk of a coherent release, and the host extent index of every coherent add
+    output extent_walk_t                      extent_filter_walk_o,
+    input  walk_done_t     [NUM_CHANNELS-1:0] filter_extent_walk_done_i,
+    output reverse_write_t                    extent_filter_reverse_o,
 
     // commands
     input  logic                                regs_extent_command_valid_i,
@@ -35,7 +36,7 @@ module edg_extent_table
   localparam int unsigned MAP_ADDR_W = $clog2(MAP_WORDS);
   localparam int unsigned ENTRY_W = $bits(extent_entry_t);
   localparam int unsigned HALF_W = MAP_WORD_W / 2;
-  localparam int unsigned DONE_PORTS = 2 * NUM_CHANNELS;
+  localparam int unsigned DONE_PORTS = COMPLETE_PORTS * NUM_CHANNELS;
   localparam int unsigned DONE_COUNT_W = $clog2(DONE_PORTS + 1);
   localparam int unsigned DELTA_W = DONE_COUNT_W + 2;
   localparam int unsigned COUNT_SUM_W = EPOCH_COUNT_W + 2;
@@ -401,7 +402,7 @@ module edg_extent_table
       always_comb begin
         done_count = '0;
         for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-          for (int unsigned s = 0; s < 2; s++) begin
+          for (int unsigned s = 0; s < COMPLETE_PORTS; s++) begin
             if (tracker_extent_done_i[c][s].valid
                 && (tracker_extent_done_i[c][s].host == HOST_ID_W'(h))
                 && (tracker_extent_done_i[c][s].epoch == 1'(e))) begin
@@ -435,6 +436,24 @@ module edg_extent_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) drain_zero_q <= 1'b0;
     else drain_zero_q <= &(old_zero | ~owners_q);
+  end
+
+  // every channel reports the end of the release walk once
+  logic [NUM_CHANNELS-1:0] walk_reported;
+  logic [NUM_CHANNELS-1:0] walk_reported_q;
+  logic                    walk_ended;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_walk_report
+    assign walk_reported[c] = filter_extent_walk_done_i[c].valid
+                           && (filter_extent_walk_done_i[c].reason == WALK_RELEASE);
+  end
+
+  assign walk_ended = &(walk_reported_q | walk_reported);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_reported_q <= '0;
+    else if (state_q != CMD_WALK) walk_reported_q <= '0;
+    else walk_reported_q <= walk_reported_q | walk_reported;
   end
 
   // command sequence
@@ -497,7 +516,7 @@ module edg_extent_table
           finish     = 1'b1;
         end
       end
-      CMD_WALK:    if (filter_extent_walk_done_i) state_next = CMD_WRITE;
+      CMD_WALK:    if (walk_ended) state_next = CMD_WRITE;
       default:     state_next = CMD_IDLE;
     endcase
   end
@@ -513,7 +532,7 @@ module edg_extent_table
   extent_walk_t walk_q;
 
   assign walk_start = (state_q == CMD_DRAIN) && (state_next == CMD_WALK);
-  assign walk_done = (state_q == CMD_WALK) && filter_extent_walk_done_i;
+  assign walk_done = (state_q == CMD_WALK) && walk_ended;
   assign release_unmap = (state_q == CMD_DRAIN) && finish && release_coherent;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -527,6 +546,29 @@ module edg_extent_table
   end
 
   assign extent_filter_walk_o = walk_q;
+
+  // host extent index of a coherent pool extent, for the filters' copy of the reverse map
+  reverse_write_t reverse_copy_q;
+  logic           reverse_copy;
+
+  assign reverse_copy = COHERENT && map_write && (cmd_q == EXT_CMD_ADD) && new_entry_q.coherent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reverse_copy_q.valid <= 1'b0;
+    else reverse_copy_q.valid <= reverse_copy;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reverse_copy_q.pool_extent <= '0;
+      reverse_copy_q.index       <= '0;
+    end else if (reverse_copy) begin
+      reverse_copy_q.pool_extent <= new_entry_q.pool_extent;
+      reverse_copy_q.index       <= index_q;
+    end
+  end
+
+  assign extent_filter_reverse_o = reverse_copy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) release_clear_q <= 1'b0;

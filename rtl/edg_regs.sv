@@ -1,10 +1,11 @@
 module edg_regs
   import edg_pkg::*;
 #(
-    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned NUM_HOSTS    = 8,
     parameter int unsigned NUM_CHANNELS = 4,
-    parameter int unsigned TRACKERS = 192,
-    parameter int unsigned LOG_RECORDS = 8192
+    parameter int unsigned TRACKERS     = 192,
+    parameter int unsigned LOG_RECORDS  = 8192,
+    parameter bit          COHERENT     = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,6 +55,12 @@ module edg_regs
     input host_event_t    [   NUM_HOSTS-1:0] response_regs_event_i,
     input channel_event_t [NUM_CHANNELS-1:0] tracker_regs_event_i,
 
+    // snoop filters
+    input walk_status_t    [NUM_CHANNELS-1:0]              filter_regs_walk_status_i,
+    input filter_event_t   [NUM_CHANNELS-1:0]              filter_regs_event_i,
+    input logic            [NUM_CHANNELS-1:0][HOST_ID_W:0] response_regs_snoops_i,
+    input coherent_event_t [NUM_CHANNELS-1:0]              tracker_regs_coherent_i,
+
     output logic pool_irq_o
 );
 
@@ -95,7 +102,7 @@ module edg_regs
   localparam trace_config_t TRACE_CONFIG_RESET = '{urgent: URGENT_RESET, default: '0};
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
-    12'(LOG_RECORDS / 16), 3'd0, 9'(TRACKERS), 4'(NUM_CHANNELS), 4'(NUM_HOSTS)
+    12'(LOG_RECORDS / 16), 2'd0, 1'(COHERENT), 9'(TRACKERS), 4'(NUM_CHANNELS), 4'(NUM_HOSTS)
   };
 
   // read data and the error flag are registered in the setup phase, so the access phase
@@ -137,6 +144,8 @@ module edg_regs
   logic [              7:0] global_offset;
   logic                     host_mapped;
   logic                     channel_mapped;
+  logic                     filter_block;
+  logic                     filter_mapped;
 
   assign aligned        = (apb_paddr_i[1:0] == 2'b00);
   assign global_block   = (apb_paddr_i[APB_ADDR_W-1:8] == '0);
@@ -147,6 +156,8 @@ module edg_regs
   assign global_offset  = apb_paddr_i[7:0];
   assign host_mapped    = host_block && (32'(host_number) < NUM_HOSTS);
   assign channel_mapped = channel_block && (32'(channel_number) < NUM_CHANNELS);
+  assign filter_block   = (apb_paddr_i[APB_ADDR_W-1:8] == REG_FILTER_BASE[APB_ADDR_W-1:8]);
+  assign filter_mapped  = COHERENT && filter_block && (32'(channel_number) < NUM_CHANNELS);
 
   // writable global registers merge their current word with the strobed bytes
   logic                  global_write;
@@ -378,16 +389,29 @@ module edg_regs
 
   // hosts
   logic         [NUM_HOSTS-1:0]                 fatal_hosts;
+  logic         [NUM_HOSTS-1:0]                 fatal_seen_q;
+  logic         [NUM_HOSTS-1:0]                 snoop_timeout_hosts;
   host_config_t [NUM_HOSTS-1:0]                 host_config;
   logic         [NUM_HOSTS-1:0][APB_DATA_W-1:0] host_read_data;
   logic         [NUM_HOSTS-1:0]                 host_read_mapped;
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    logic host_write;
+    logic        host_write;
+    host_state_t host_state;
+
+    // without the filter no walk runs, so nothing is left to clear
+    always_comb begin
+      host_state          = ingress_regs_state_i[h];
+      host_state.clearing = COHERENT && ingress_regs_state_i[h].clearing;
+    end
 
     assign host_write     = write_access && aligned && host_mapped
                          && (host_number == HOST_NUMBER_W'(h));
     assign fatal_hosts[h] = ingress_regs_state_i[h].fatal;
+
+    // fatal and cause rise together, and a restart lowers fatal for a cycle at least
+    assign snoop_timeout_hosts[h] = ingress_regs_state_i[h].fatal && !fatal_seen_q[h]
+                                 && (ingress_regs_state_i[h].cause == FATAL_SNOOP_TIMEOUT);
 
     edg_regs_host #(
         .NUM_CHANNELS(NUM_CHANNELS),
@@ -404,10 +428,67 @@ module edg_regs
         .read_mapped_o(host_read_mapped[h]),
         .config_o     (host_config[h]),
         .restart_o    (regs_ingress_restart_o[h]),
-        .state_i      (ingress_regs_state_i[h]),
+        .state_i      (host_state),
         .request_i    (ingress_regs_request_i[h]),
         .event_i      (response_regs_event_i[h])
     );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fatal_seen_q <= '0;
+    else fatal_seen_q <= fatal_hosts;
+  end
+
+  // snoop filters, whose registers are unmapped in a build without them
+  logic [     APB_DATA_W-1:0] filter_global_read_data;
+  logic                       filter_global_read_mapped;
+  logic [     APB_DATA_W-1:0] filter_block_read_data;
+  logic                       filter_block_read_mapped;
+  logic [      TIMEOUT_W-1:0] snoop_timeout;
+  logic [TRACKER_COUNT_W-1:0] evict_reserve;
+
+  if (COHERENT) begin : g_filter
+    edg_regs_filter #(
+        .NUM_HOSTS   (NUM_HOSTS),
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .TRACKERS    (TRACKERS)
+    ) u_filter (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .global_write_i           (global_write),
+        .global_offset_i          (global_offset),
+        .global_merged_i          (global_merged),
+        .commit_i                 (commit),
+        .global_read_data_o       (filter_global_read_data),
+        .global_read_mapped_o     (filter_global_read_mapped),
+        .block_channel_i          (channel_number),
+        .block_offset_i           (apb_paddr_i[5:0]),
+        .block_read_data_o        (filter_block_read_data),
+        .block_read_mapped_o      (filter_block_read_mapped),
+        .snoop_timeout_o          (snoop_timeout),
+        .evict_reserve_o          (evict_reserve),
+        .snoop_timeout_hosts_i    (snoop_timeout_hosts),
+        .filter_regs_walk_status_i(filter_regs_walk_status_i),
+        .filter_regs_event_i      (filter_regs_event_i),
+        .response_regs_snoops_i   (response_regs_snoops_i),
+        .tracker_regs_coherent_i  (tracker_regs_coherent_i)
+    );
+  end else begin : g_no_filter
+    // the active values stay at the reset values of a build with the filter
+    localparam int unsigned EVICT_SHARE =
+        (2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8;
+
+    logic unused_filter_inputs;
+
+    assign unused_filter_inputs = ^{filter_regs_walk_status_i, filter_regs_event_i,
+                                    response_regs_snoops_i, tracker_regs_coherent_i,
+                                    snoop_timeout_hosts};
+    assign filter_global_read_data = '0;
+    assign filter_global_read_mapped = 1'b0;
+    assign filter_block_read_data = '0;
+    assign filter_block_read_mapped = 1'b0;
+    assign snoop_timeout = TIMEOUT_W'(20'h1_0000);
+    assign evict_reserve = TRACKER_COUNT_W'((EVICT_SHARE > 1) ? EVICT_SHARE : 1);
   end
 
   // configuration out
@@ -420,6 +501,8 @@ module edg_regs
     regs_config_o.trace_base     = trace_base_q;
     regs_config_o.log_weight     = log_weight_q;
     regs_config_o.log_reserve    = log_reserve_q;
+    regs_config_o.snoop_timeout  = snoop_timeout;
+    regs_config_o.evict_reserve  = evict_reserve;
   end
 
   // channels
@@ -448,14 +531,13 @@ module edg_regs
   end
 
   // interrupts
-  logic [    IRQ_W-1:0] irq_status_q;
-  logic [    IRQ_W-1:0] irq_enable_q;
-  logic [    IRQ_W-1:0] irq_set;
-  logic [    IRQ_W-1:0] irq_clear;
-  logic [NUM_HOSTS-1:0] fatal_seen_q;
-  logic                 init_seen_q;
-  logic                 mem_error;
-  logic                 irq_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic             init_seen_q;
+  logic             mem_error;
+  logic             irq_q;
 
   always_comb begin
     mem_error = 1'b0;
@@ -465,13 +547,8 @@ module edg_regs
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fatal_seen_q <= '0;
-      init_seen_q  <= 1'b0;
-    end else begin
-      fatal_seen_q <= fatal_hosts;
-      init_seen_q  <= extent_init_done_i;
-    end
+    if (!rst_n) init_seen_q <= 1'b0;
+    else init_seen_q <= extent_init_done_i;
   end
 
   always_comb begin
@@ -539,6 +616,11 @@ module edg_regs
       REG_EXT_STATUS[7:0]: global_read_data = ext_status_word;
       REG_LOG_WEIGHT[7:0]: global_read_data = APB_DATA_W'(log_weight_pending_q);
       REG_LOG_RESERVE[7:0]: global_read_data = APB_DATA_W'(log_reserve_pending_q);
+      REG_SNOOP_TIMEOUT[7:0], REG_EVICT_RESERVE[7:0], REG_WALK_STATUS[7:0],
+      REG_SNOOP_TIMEOUTS[7:0]: begin
+        global_read_data   = filter_global_read_data;
+        global_read_mapped = filter_global_read_mapped;
+      end
       default: begin
         global_read_data   = trace_read_data;
         global_read_mapped = trace_read_mapped;
@@ -572,6 +654,9 @@ module edg_regs
           mapped    = channel_read_mapped[c];
         end
       end
+    end else if (aligned && filter_mapped) begin
+      read_data = filter_block_read_data;
+      mapped    = filter_block_read_mapped;
     end
   end
 

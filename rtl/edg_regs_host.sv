@@ -231,7 +231,13 @@ module edg_regs_host
       HREG_CREDITS[5:0]:   read_data_o = credits_word;
       HREG_STATUS[5:0]: begin
         read_data_o = {
-          15'd0, state_i.outstanding, state_i.cause, 2'd0, state_i.active, state_i.fatal
+          15'd0,
+          state_i.outstanding,
+          state_i.cause,
+          1'b0,
+          state_i.clearing,
+          state_i.active,
+          state_i.fatal
         };
       end
       HREG_ERR_LOG[5:0]:   read_data_o = {16'd0, error_tag_q, 4'd0, error_code_q, error_valid_q};

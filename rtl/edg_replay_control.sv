@@ -31,6 +31,13 @@ module edg_replay_control
     input trace_channel_state_t [NUM_CHANNELS-1:0] log_replay_state_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // walks and victims of the filters, of which only the busy and valid flags apply
+    // verilator lint_off UNUSEDSIGNAL
+    input walk_status_t [NUM_CHANNELS-1:0] filter_replay_walk_status_i,
+    input victim_offer_t [NUM_CHANNELS-1:0] filter_replay_evict_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] filter_replay_slots_i,
+
     // channels
     output replay_command_t                          replay_channel_command_o,
     input  replay_channel_state_t [NUM_CHANNELS-1:0] replay_control_state_i,
@@ -57,10 +64,27 @@ module edg_replay_control
   logic        diverged_pulse_q;
   divergence_t divergence_q;
 
+  // A victim holds its host's slot until its eviction has completed, and with no request
+  // outstanding no pick holds a reservation, so a taken slot is a victim waiting or an eviction
+  // in flight.
+  logic        filters_idle;
+
+  always_comb begin
+    filters_idle = 1'b1;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      filters_idle = filters_idle && !filter_replay_walk_status_i[c].busy &&
+          !filter_replay_evict_i[c].valid;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        filters_idle = filters_idle &&
+            (filter_replay_slots_i[c][h] == VICTIM_COUNT_W'(VICTIM_SLOTS));
+      end
+    end
+  end
+
   // idle pool
   always_comb begin
     pool_idle = (regs_replay_trace_base_i != '0) && (regs_replay_log_reserve_i != '0) &&
-        !extent_replay_busy_i && !trace_replay_busy_i && !active_q;
+        !extent_replay_busy_i && !trace_replay_busy_i && filters_idle && !active_q;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
       pool_idle = pool_idle && (ingress_replay_state_i[h].outstanding == '0);
     end

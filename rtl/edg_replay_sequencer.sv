@@ -24,12 +24,20 @@ module edg_replay_sequencer
     input logic        [NUM_HOSTS-1:0] ingress_replay_fatal_i,
     input logic        [NUM_HOSTS-1:0] ingress_replay_active_i,
 
+    // oldest victim, and the end of the channel's replay start walk
+    input victim_offer_t filter_replay_evict_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the host of a walk end names a fatal host's walk, which is not waited for here
+    input walk_done_t    filter_replay_walk_done_i,
+    // verilator lint_on UNUSEDSIGNAL
+
     // gate of the channel arbiter
     output logic                      replay_arbiter_active_o,
     output logic                      replay_arbiter_valid_o,
     output logic    [  HOST_ID_W-1:0] replay_arbiter_host_o,
     output opcode_e                   replay_arbiter_opcode_o,
     output logic    [POOL_LINE_W-1:0] replay_arbiter_line_o,
+    output logic                      replay_arbiter_lost_o,
     input  logic                      arbiter_replay_grant_i
 );
 
@@ -38,18 +46,21 @@ module edg_replay_sequencer
 
   // a failed step stands for a marked log line, and its line is the region line of that line
   typedef struct packed {
-    logic                   failed;
-    record_kind_e           kind;
-    logic [HOST_ID_W-1:0]   host;
-    logic [OPCODE_W-1:0]    opcode;
-    logic [POOL_LINE_W-1:0] line;
-    logic [SEQ_W-1:0]       seq;
+    logic                       failed;
+    record_kind_e               kind;
+    logic [HOST_ID_W-1:0]       host;
+    logic [RECORD_OPCODE_W-1:0] opcode;
+    logic [CAUSE_W-1:0]         cause;
+    logic [POOL_LINE_W-1:0]     line;
+    logic [SEQ_W-1:0]           seq;
   } step_t;
 
   logic start;
   logic active;
   logic clear;
   logic run;
+  logic step;
+  logic walk_wait_q;
   logic done_q;
   logic diverged_q;
   logic done_set;
@@ -60,6 +71,15 @@ module edg_replay_sequencer
   assign active = replay_sequencer_command_i.active;
   assign clear  = start || !active;
   assign run    = active && !start && !done_q && !diverged_q;
+  assign step   = run && !walk_wait_q;
+
+  // records are loaded during the start walk, but none is acted on before it has ended
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_wait_q <= 1'b0;
+    else if (start) walk_wait_q <= 1'b1;
+    else if (filter_replay_walk_done_i.valid && (filter_replay_walk_done_i.reason == WALK_REPLAY))
+      walk_wait_q <= 1'b0;
+  end
 
   // records from the log
   logic  unpack_valid;
@@ -78,6 +98,7 @@ module edg_replay_sequencer
       .kind_o  (unpack_step.kind),
       .host_o  (unpack_step.host),
       .opcode_o(unpack_step.opcode),
+      .cause_o (unpack_step.cause),
       .line_o  (unpack_step.line),
       .seq_o   (unpack_step.seq),
       .take_i  (unpack_take)
@@ -89,6 +110,7 @@ module edg_replay_sequencer
   logic next_valid_q;
   step_t next_q;
   logic present_commit;
+  logic present_eviction;
   logic present_stop;
   logic present_gap;
   logic present_failed;
@@ -103,10 +125,11 @@ module edg_replay_sequencer
   assign present_failed       = present_valid_q && present_q.failed;
   assign present_record       = present_valid_q && !present_q.failed;
   assign present_commit       = present_record && (present_q.kind == RECORD_COMMIT);
+  assign present_eviction     = (present_q.opcode == RECORD_OPCODE_W'(OP_EVICT));
   assign present_stop         = present_record && (present_q.kind == RECORD_STOP);
   assign present_gap          = present_record && !present_commit && !present_stop;
   assign present_channel_line = channel_line_of(present_q.line, CHANNEL_BITS);
-  assign presented            = run && present_commit;
+  assign presented            = step && present_commit;
   assign advance              = arbiter_replay_grant_i && present_commit;
   assign unpack_take          = run && unpack_valid && !(present_valid_q && next_valid_q);
   assign present_load         = advance || (!present_valid_q && unpack_take);
@@ -148,7 +171,7 @@ module edg_replay_sequencer
   end
 
   // done
-  assign done_set = run && !raise && ((advance && last_q) || present_stop);
+  assign done_set = step && !raise && ((advance && last_q) || present_stop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,22 +221,54 @@ module edg_replay_sequencer
     end
   end
 
-  // divergence conditions, one cycle before the raise
-  logic                   check;
-  logic                   head_differs;
-  logic                   mismatch_q;
-  logic                   timeout_q;
-  logic                   gap_q;
-  logic                   host_q;
-  logic                   log_error_q;
-  logic                   observed_valid_q;
-  logic [   OPCODE_W-1:0] observed_opcode_q;
-  logic [POOL_LINE_W-1:0] observed_line_q;
+  // the oldest victim stands in for a head when the record is an eviction
+  logic                       observed_valid;
+  logic [RECORD_OPCODE_W-1:0] observed_opcode;
+  logic [    POOL_LINE_W-1:0] observed_line;
+  logic                       victim_differs;
 
-  // a record granted in this cycle is compared no more, because its head leaves with it
-  assign check = presented && !arbiter_replay_grant_i;
+  assign victim_differs = (filter_replay_evict_i.line != present_channel_line) ||
+      (CAUSE_W'(filter_replay_evict_i.lost) != present_q.cause);
+
+  always_comb begin
+    if (present_eviction) begin
+      observed_valid  = filter_replay_evict_i.valid;
+      observed_opcode = filter_replay_evict_i.valid ? RECORD_OPCODE_W'(OP_EVICT) : '0;
+      observed_line   = filter_replay_evict_i.line;
+    end else begin
+      observed_valid  = named_head.valid;
+      observed_opcode = named_head.valid ? named_head.header.opcode[RECORD_OPCODE_W-1:0] : '0;
+      observed_line   = named_head.header.line;
+    end
+  end
+
+  // divergence conditions, one cycle before the raise
+  logic                       check;
+  logic                       head_differs;
+  logic                       differs;
+  logic                       mismatch_q;
+  logic                       timeout_q;
+  logic                       gap_q;
+  logic                       host_q;
+  logic                       log_error_q;
+  logic                       observed_valid_q;
+  logic [RECORD_OPCODE_W-1:0] observed_opcode_q;
+  logic [    POOL_LINE_W-1:0] observed_line_q;
+
+  // A record granted in this cycle is compared no more, because its head leaves with it. The
+  // registered offer still shows a victim in the cycle after its grant, so an eviction record
+  // is not judged then.
+  logic                       eviction_granted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eviction_granted_q <= 1'b0;
+    else eviction_granted_q <= advance && present_eviction;
+  end
+
+  assign check = presented && !arbiter_replay_grant_i && !(present_eviction && eviction_granted_q);
   assign head_differs = (named_head.header.opcode != opcode_e'(present_q.opcode)) ||
       (named_head.header.line != present_channel_line);
+  assign differs = present_eviction ? victim_differs : head_differs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,19 +286,19 @@ module edg_replay_sequencer
       log_error_q      <= 1'b0;
       observed_valid_q <= 1'b0;
     end else begin
-      mismatch_q  <= check && named_head.valid && head_differs;
+      mismatch_q  <= check && observed_valid && differs;
       timeout_q   <= check && timeout_hit;
-      gap_q       <= run && present_gap;
-      host_q      <= check && (named_fatal || !named_active);
-      log_error_q <= run && present_failed;
-      if (check) observed_valid_q <= named_head.valid;
+      gap_q       <= step && present_gap;
+      host_q      <= check && !present_eviction && (named_fatal || !named_active);
+      log_error_q <= step && present_failed;
+      if (check) observed_valid_q <= observed_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (check) begin
-      observed_opcode_q <= named_head.valid ? named_head.header.opcode : '0;
-      observed_line_q   <= named_head.header.line;
+      observed_opcode_q <= observed_opcode;
+      observed_line_q   <= observed_line;
     end
   end
 
@@ -317,5 +372,6 @@ module edg_replay_sequencer
   assign replay_arbiter_host_o             = present_q.host;
   assign replay_arbiter_opcode_o           = opcode_e'(present_q.opcode);
   assign replay_arbiter_line_o             = present_channel_line;
+  assign replay_arbiter_lost_o             = present_q.cause[0];
 
 endmodule

@@ -11,14 +11,15 @@ module edg_replay_unpack
     output logic      pop_o,
 
     // oldest record still to be stepped through, or the error record of a failed line
-    output logic                           valid_o,
-    output logic                           failed_o,
-    output record_kind_e                   kind_o,
-    output logic         [  HOST_ID_W-1:0] host_o,
-    output logic         [   OPCODE_W-1:0] opcode_o,
-    output logic         [POOL_LINE_W-1:0] line_o,
-    output logic         [      SEQ_W-1:0] seq_o,
-    input  logic                           take_i
+    output logic                               valid_o,
+    output logic                               failed_o,
+    output record_kind_e                       kind_o,
+    output logic         [      HOST_ID_W-1:0] host_o,
+    output logic         [RECORD_OPCODE_W-1:0] opcode_o,
+    output logic         [        CAUSE_W-1:0] cause_o,
+    output logic         [    POOL_LINE_W-1:0] line_o,
+    output logic         [          SEQ_W-1:0] seq_o,
+    input  logic                               take_i
 );
 
   localparam int unsigned SLOT_W = $clog2(RECORDS_PER_LINE);
@@ -26,26 +27,27 @@ module edg_replay_unpack
   typedef record_t [RECORDS_PER_LINE-1:0] line_records_t;
 
   // verilator lint_off UNUSEDSIGNAL
-  // time, tag and cause of a record play no part in replay
-  line_records_t                                         incoming;
+  // time and tag of a record play no part in replay
+  line_records_t                                             incoming;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [RECORDS_PER_LINE-1:0]                  incoming_kept;
-  logic                                                  incoming_empty;
+  logic          [RECORDS_PER_LINE-1:0]                      incoming_kept;
+  logic                                                      incoming_empty;
 
-  logic          [RECORDS_PER_LINE-1:0]                  pending_q;
-  logic                                                  failed_q;
-  record_kind_e  [RECORDS_PER_LINE-1:0]                  kind_q;
-  logic          [RECORDS_PER_LINE-1:0][  HOST_ID_W-1:0] host_q;
-  logic          [RECORDS_PER_LINE-1:0][   OPCODE_W-1:0] opcode_q;
-  logic          [RECORDS_PER_LINE-1:0][POOL_LINE_W-1:0] line_q;
-  logic          [RECORDS_PER_LINE-1:0][      SEQ_W-1:0] seq_q;
-  logic          [     POOL_LINE_W-1:0]                  line_count_q;
+  logic          [RECORDS_PER_LINE-1:0]                      pending_q;
+  logic                                                      failed_q;
+  record_kind_e  [RECORDS_PER_LINE-1:0]                      kind_q;
+  logic          [RECORDS_PER_LINE-1:0][      HOST_ID_W-1:0] host_q;
+  logic          [RECORDS_PER_LINE-1:0][RECORD_OPCODE_W-1:0] opcode_q;
+  logic          [RECORDS_PER_LINE-1:0][        CAUSE_W-1:0] cause_q;
+  logic          [RECORDS_PER_LINE-1:0][    POOL_LINE_W-1:0] line_q;
+  logic          [RECORDS_PER_LINE-1:0][          SEQ_W-1:0] seq_q;
+  logic          [     POOL_LINE_W-1:0]                      line_count_q;
 
-  logic          [          SLOT_W-1:0]                  oldest;
-  logic          [RECORDS_PER_LINE-1:0]                  oldest_taken;
-  logic          [RECORDS_PER_LINE-1:0]                  pending_left;
-  logic                                                  line_free;
-  logic                                                  line_load;
+  logic          [          SLOT_W-1:0]                      oldest;
+  logic          [RECORDS_PER_LINE-1:0]                      oldest_taken;
+  logic          [RECORDS_PER_LINE-1:0]                      pending_left;
+  logic                                                      line_free;
+  logic                                                      line_load;
 
   // Padding and start records are dropped as the line comes in. A failed line is not decoded.
   // It becomes one error record in slot 0, so it is never skipped or popped early.
@@ -107,12 +109,14 @@ module edg_replay_unpack
           kind_q[r]   <= RECORD_PAD;
           host_q[r]   <= '0;
           opcode_q[r] <= '0;
+          cause_q[r]  <= '0;
           line_q[r]   <= (r == 0) ? line_count_q : '0;
           seq_q[r]    <= '0;
         end else begin
           kind_q[r]   <= incoming[r].kind;
           host_q[r]   <= incoming[r].host;
           opcode_q[r] <= incoming[r].opcode;
+          cause_q[r]  <= incoming[r].cause;
           line_q[r]   <= incoming[r].line;
           seq_q[r]    <= incoming[r].seq;
         end
@@ -125,6 +129,7 @@ module edg_replay_unpack
   assign kind_o   = kind_q[oldest];
   assign host_o   = host_q[oldest];
   assign opcode_o = opcode_q[oldest];
+  assign cause_o  = cause_q[oldest];
   assign line_o   = line_q[oldest];
   assign seq_o    = seq_q[oldest];
 

@@ -83,12 +83,26 @@ module edg_trace_pack
   record_t lead_record;
   record_t tail_record;
 
+  // an eviction names no host and no tag, and its cause field holds its kind
+  localparam logic [REQUESTER_ID_W-1:0] EVICTION_REQUESTER = REQUESTER_ID_W'(NUM_HOSTS + 1);
+
+  logic commit_host;
+  logic commit_eviction;
+
+  assign commit_host     = (arbiter_pack_commit_i.requester < REQUESTER_ID_W'(NUM_HOSTS));
+  assign commit_eviction = (arbiter_pack_commit_i.requester == EVICTION_REQUESTER);
+
   always_comb begin
     commit_record = '0;
     commit_record.kind = RECORD_COMMIT;
-    commit_record.host = HOST_ID_W'(arbiter_pack_commit_i.requester);
-    commit_record.opcode = arbiter_pack_commit_i.header.opcode;
-    commit_record.tag = arbiter_pack_commit_i.header.tag;
+    if (commit_eviction) begin
+      commit_record.opcode = RECORD_OPCODE_W'(OP_EVICT);
+      commit_record.cause  = CAUSE_W'(arbiter_pack_commit_i.header.lost);
+    end else begin
+      commit_record.opcode = arbiter_pack_commit_i.header.opcode[RECORD_OPCODE_W-1:0];
+      commit_record.host   = HOST_ID_W'(arbiter_pack_commit_i.requester);
+      commit_record.tag    = arbiter_pack_commit_i.header.tag;
+    end
     commit_record.line =
         pool_line_of(CHANNEL_ID_W'(CHANNEL), arbiter_pack_commit_i.header.line, CHANNEL_BITS);
     commit_record.seq = arbiter_pack_commit_i.seq;
@@ -136,8 +150,7 @@ module edg_trace_pack
   assign gap_written = lead_take && !log_pack_start_i;
 
   assign commit_valid = !log_pack_clear_i && arbiter_pack_commit_i.valid &&
-      arbiter_pack_commit_i.logged &&
-      (arbiter_pack_commit_i.requester < REQUESTER_ID_W'(NUM_HOSTS)) &&
+      arbiter_pack_commit_i.logged && (commit_host || commit_eviction) &&
       !(limit_active && at_limit_q);
   assign commit_position = count + POSITION_W'(lead_take);
   assign commit_take = commit_valid && (commit_position < capacity);

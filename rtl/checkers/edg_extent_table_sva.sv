@@ -2,6 +2,7 @@ module edg_extent_table_sva
   import edg_pkg::*;
 #(
     parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned COUNT_SUM_W = EPOCH_COUNT_W + 2,
     parameter int unsigned DELTA_W = 6
 ) (
@@ -28,8 +29,12 @@ module edg_extent_table_sva
     input logic                                                 reverse_read,
     input logic                                                 reverse_write,
     input extent_walk_t                                         extent_filter_walk_o,
-    input logic                                                 filter_extent_walk_done_i,
+    input logic           [NUM_CHANNELS-1:0]                    walk_reported,
+    input logic           [NUM_CHANNELS-1:0]                    walk_reported_q,
     input logic                                                 walk_done,
+    input reverse_write_t                                       extent_filter_reverse_o,
+    input extent_entry_t                                        new_entry_q,
+    input logic           [EXTENT_INDEX_W-1:0]                  index_q,
     input logic                                                 command_idle,
     input logic                                                 command_accept,
     input logic                                                 command_refuse,
@@ -147,9 +152,14 @@ module edg_extent_table_sva
       |-> release_coherent && (flips_q == 2'd1) && !walk_requested_q && !release_clear_q);
   a_walk_done_requested :
   assert property (
-      filter_extent_walk_done_i |-> walk_requested_q && !walk_done_q && !extent_filter_walk_o.valid);
+      (walk_reported != '0) |-> walk_requested_q && !walk_done_q && !extent_filter_walk_o.valid);
+  a_walk_reported_once :
+  assert property ((walk_reported & walk_reported_q) == '0);
+  a_walk_done_after_every_channel :
+  assert property (walk_done |-> (walk_reported | walk_reported_q) == '1);
   a_walk_done_taken :
-  assert property (filter_extent_walk_done_i |-> walk_done);
+  assert property (walk_requested_q && !walk_done_q && (walk_reported | walk_reported_q) == '1
+                   |-> walk_done);
   a_clear_pass_after_walk :
   assert property ($rose(release_clear_q) |-> $past(walk_done));
   a_release_end_order :
@@ -177,6 +187,16 @@ module edg_extent_table_sva
       map_write && (cmd_q == EXT_CMD_RELEASE) && release_coherent |-> reverse_read_seen_q);
   a_mixed_release_not_written :
   assert property (map_write && (cmd_q == EXT_CMD_RELEASE) |-> !release_mixed);
+  a_reverse_copy_on_coherent_add :
+  assert property (
+      map_write && (cmd_q == EXT_CMD_ADD) && new_entry_q.coherent
+      |=> extent_filter_reverse_o.valid
+          && (extent_filter_reverse_o.pool_extent == $past(new_entry_q.pool_extent))
+          && (extent_filter_reverse_o.index == $past(index_q)));
+  a_reverse_copy_only_on_add :
+  assert property (
+      extent_filter_reverse_o.valid |-> $past(map_write && (cmd_q == EXT_CMD_ADD) && new_entry_q.coherent));
+
   a_add_reads_with_map :
   assert property (reverse_read && (cmd_q == EXT_CMD_ADD) |-> map_read);
 
@@ -189,6 +209,7 @@ endmodule
 
 bind edg_extent_table edg_extent_table_sva #(
     .NUM_HOSTS  (NUM_HOSTS),
+    .NUM_CHANNELS(NUM_CHANNELS),
     .COUNT_SUM_W(COUNT_SUM_W),
     .DELTA_W    (DELTA_W)
 ) u_extent_table_sva (
@@ -215,8 +236,12 @@ bind edg_extent_table edg_extent_table_sva #(
     .reverse_read                  (reverse_read),
     .reverse_write                 (reverse_write),
     .extent_filter_walk_o          (extent_filter_walk_o),
-    .filter_extent_walk_done_i     (filter_extent_walk_done_i),
+    .walk_reported                 (walk_reported),
+    .walk_reported_q               (walk_reported_q),
     .walk_done                     (walk_done),
+    .extent_filter_reverse_o       (extent_filter_reverse_o),
+    .new_entry_q                   (new_entry_q),
+    .index_q                       (index_q),
     .command_idle                  (command_idle),
     .command_accept                (command_accept),
     .command_refuse                (command_refuse),

@@ -1,7 +1,9 @@
 module edg_regs_sva
   import edg_pkg::*;
 #(
-    parameter int unsigned NUM_CHANNELS = 4
+    parameter int unsigned NUM_HOSTS    = 8,
+    parameter int unsigned NUM_CHANNELS = 4,
+    parameter bit          COHERENT     = 1'b1
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -29,12 +31,14 @@ module edg_regs_sva
     input logic            [       IRQ_W-1:0]              irq_clear,
     input logic                                            pool_irq_o,
     input trace_status_t                                   trace_regs_status_i,
-    input trace_counters_t [NUM_CHANNELS-1:0]              log_regs_counters_i
+    input trace_counters_t [NUM_CHANNELS-1:0]              log_regs_counters_i,
+    input walk_status_t    [NUM_CHANNELS-1:0]              filter_regs_walk_status_i,
+    input host_state_t     [   NUM_HOSTS-1:0]              ingress_regs_state_i
 );
 
   default clocking @(posedge clk);
   endclocking
-  // the reset only gates the properties here, it drives no flop
+  // the reset gates the properties and clears the count model
   /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
@@ -124,6 +128,70 @@ module edg_regs_sva
       trace_regs_status_i.damaged
   ));
 
+  // the filter's registers are unmapped without it
+  logic filter_address;
+
+  assign filter_address = (apb_paddr_i == REG_SNOOP_TIMEOUT) || (apb_paddr_i == REG_EVICT_RESERVE)
+                       || (apb_paddr_i == REG_WALK_STATUS) || (apb_paddr_i == REG_SNOOP_TIMEOUTS)
+                       || (apb_paddr_i[APB_ADDR_W-1:8] == REG_FILTER_BASE[APB_ADDR_W-1:8]);
+
+  // walk status of the lowest busy channel, host only for a fatal host's walk
+  logic [APB_DATA_W-1:0] walk_word;
+
+  always_comb begin
+    walk_word = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (filter_regs_walk_status_i[c].busy) begin
+        walk_word = {
+          25'd0,
+          (filter_regs_walk_status_i[c].reason == WALK_FATAL) ? filter_regs_walk_status_i[c].host
+                                                              : 3'd0,
+          3'(filter_regs_walk_status_i[c].reason),
+          1'b1
+        };
+      end
+    end
+  end
+
+  // hosts made fatal with cause 10, counted here from the host states alone
+  logic [ NUM_HOSTS-1:0] fatal_before_q;
+  logic [ NUM_HOSTS-1:0] snoop_timeout_rises;
+  logic [APB_DATA_W-1:0] snoop_timeouts_model_q;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_rise
+    assign snoop_timeout_rises[h] = ingress_regs_state_i[h].fatal && !fatal_before_q[h]
+                                 && (ingress_regs_state_i[h].cause == FATAL_SNOOP_TIMEOUT);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal_before_q         <= '0;
+      snoop_timeouts_model_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) fatal_before_q[h] <= ingress_regs_state_i[h].fatal;
+      snoop_timeouts_model_q <= snoop_timeouts_model_q + APB_DATA_W'(unsigned'($countones(
+          snoop_timeout_rises
+      )));
+    end
+  end
+
+  if (COHERENT) begin : g_filter
+    a_walk_status_read :
+    assert property (read_done && apb_paddr_i == REG_WALK_STATUS |-> apb_prdata_o == $past(
+        walk_word
+    ));
+    a_snoop_timeouts_read :
+    assert property (read_done && apb_paddr_i == REG_SNOOP_TIMEOUTS |-> apb_prdata_o == $past(
+        snoop_timeouts_model_q
+    ));
+  end else begin : g_no_filter
+    a_filter_unmapped :
+    assert property (apb_pready_o && filter_address |-> apb_pslverr_o);
+    a_filter_config_fixed :
+    assert property ($stable(regs_config_o.snoop_timeout) && $stable(regs_config_o.evict_reserve));
+  end
+
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_damage
     localparam logic [APB_ADDR_W-1:0] BLOCK = REG_CHANNEL_BASE + APB_ADDR_W'(c) * REG_CHANNEL_STRIDE;
 
@@ -145,7 +213,9 @@ module edg_regs_sva
 endmodule
 
 bind edg_regs edg_regs_sva #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_HOSTS   (NUM_HOSTS),
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .COHERENT    (COHERENT)
 ) u_regs_sva (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -173,5 +243,45 @@ bind edg_regs edg_regs_sva #(
     .irq_clear                  (irq_clear),
     .pool_irq_o                 (pool_irq_o),
     .trace_regs_status_i        (trace_regs_status_i),
-    .log_regs_counters_i        (log_regs_counters_i)
+    .log_regs_counters_i        (log_regs_counters_i),
+    .filter_regs_walk_status_i  (filter_regs_walk_status_i),
+    .ingress_regs_state_i       (ingress_regs_state_i)
+);
+
+// the snoop timeout count steps by the hosts made fatal with cause 10 in the cycle before
+module edg_regs_filter_sva
+  import edg_pkg::*;
+#(
+    parameter int unsigned NUM_HOSTS = 8
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [ NUM_HOSTS-1:0] snoop_timeout_hosts_i,
+    input logic [APB_DATA_W-1:0] snoop_timeouts
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_snoop_timeouts_step :
+  assert property ($past(
+      rst_n
+  ) |-> snoop_timeouts == $past(
+      snoop_timeouts
+  ) + APB_DATA_W'(unsigned'($countones(
+      $past(snoop_timeout_hosts_i)
+  ))));
+
+endmodule
+
+bind edg_regs_filter edg_regs_filter_sva #(
+    .NUM_HOSTS(NUM_HOSTS)
+) u_regs_filter_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .snoop_timeout_hosts_i(snoop_timeout_hosts_i),
+    .snoop_timeouts       (snoop_timeouts)
 );

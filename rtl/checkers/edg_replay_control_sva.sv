@@ -22,6 +22,9 @@ module edg_replay_control_sva
     input replay_command_t                          replay_channel_command_o,
     input replay_channel_state_t [NUM_CHANNELS-1:0] replay_control_state_i,
     input logic                                     replay_trace_active_o,
+    input walk_status_t [NUM_CHANNELS-1:0]          filter_replay_walk_status_i,
+    input victim_offer_t [NUM_CHANNELS-1:0]         filter_replay_evict_i,
+    input logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] filter_replay_slots_i,
 
     // internal state
     input logic start_take,
@@ -59,10 +62,28 @@ module edg_replay_control_sva
     end
   end
 
+  // no walk, no victim waiting and no eviction in flight on any channel
+  logic filters_quiet;
+
+  always_comb begin
+    filters_quiet = 1'b1;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      filters_quiet = filters_quiet && !filter_replay_walk_status_i[c].busy &&
+          !filter_replay_evict_i[c].valid;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        filters_quiet = filters_quiet &&
+            (filter_replay_slots_i[c][h] == VICTIM_COUNT_W'(VICTIM_SLOTS));
+      end
+    end
+  end
+
+  a_start_filters_quiet :
+  assert property (start_take |-> filters_quiet);
+
   a_start_idle :
   assert property (start_take |-> idle_inputs);
   a_start_when_idle :
-  assert property (regs_replay_command_i.replay_start && idle_inputs |-> start_take);
+  assert property (regs_replay_command_i.replay_start && idle_inputs && filters_quiet |-> start_take);
   a_start_pulse :
   assert property (replay_channel_command_o.start |-> replay_channel_command_o.active && $past(
       start_take
@@ -146,6 +167,9 @@ bind edg_replay_control edg_replay_control_sva #(
     .replay_channel_command_o(replay_channel_command_o),
     .replay_control_state_i  (replay_control_state_i),
     .replay_trace_active_o   (replay_trace_active_o),
+    .filter_replay_walk_status_i(filter_replay_walk_status_i),
+    .filter_replay_evict_i   (filter_replay_evict_i),
+    .filter_replay_slots_i   (filter_replay_slots_i),
     .start_take              (start_take),
     .start_refuse            (start_refuse),
     .done_all                (done_all)

@@ -20,8 +20,15 @@ module edg_replay_sequencer_sva
     input logic                  [       HOST_ID_W-1:0] replay_arbiter_host_o,
     input opcode_e                                      replay_arbiter_opcode_o,
     input logic                  [     POOL_LINE_W-1:0] replay_arbiter_line_o,
+    input logic                                         replay_arbiter_lost_o,
     input logic                                         arbiter_replay_grant_i,
+    input victim_offer_t                                filter_replay_evict_i,
+    input walk_done_t                                   filter_replay_walk_done_i,
     input logic                                         run,
+    input logic                                         step,
+    input logic                                         walk_wait_q,
+    input logic                                         eviction_granted_q,
+    input logic                  [         CAUSE_W-1:0] present_cause,
     input logic                                         done_q,
     input logic                                         diverged_q,
     input logic                                         present_valid_q,
@@ -81,11 +88,23 @@ module edg_replay_sequencer_sva
     end
   end
 
+  // an eviction record is compared with the oldest victim, except in the cycle after an
+  // eviction grant, when the offer still shows the granted victim
+  logic eviction;
+  logic victim_differs;
+
+  assign eviction       = (replay_arbiter_opcode_o == OP_EVICT);
+  assign victim_differs = (filter_replay_evict_i.line != replay_arbiter_line_o) ||
+      (CAUSE_W'(filter_replay_evict_i.lost) != present_cause);
+
   logic waiting;
+  logic judged;
   logic mismatch_seen;
 
   assign waiting       = replay_arbiter_valid_o && !arbiter_replay_grant_i;
-  assign mismatch_seen = waiting && named_valid && named_differs;
+  assign judged        = waiting && !(eviction && eviction_granted_q);
+  assign mismatch_seen = judged && (eviction ? (filter_replay_evict_i.valid && victim_differs)
+                                             : (named_valid && named_differs));
 
   // known after reset
   a_known :
@@ -199,10 +218,10 @@ module edg_replay_sequencer_sva
       (divergence.expected_opcode == '0) && (divergence.seq == '0) && !divergence.observed_valid);
   a_log_error_real :
   assert property (diverge && (divergence.cause == DIVERGE_LOG_ERROR) |-> $past(
-      run && present_failed, 2
+      step && present_failed, 2
   ));
   a_log_error_raised :
-  assert property (run && present_failed && !diverged_q |-> ##[1:2] (diverge || !active));
+  assert property (step && present_failed && !diverged_q |-> ##[1:2] (diverge || !active));
   a_no_done_at_marked :
   assert property (present_failed && !done_q |=> !done_q);
   c_log_error :
@@ -218,7 +237,30 @@ module edg_replay_sequencer_sva
   a_mismatch_real :
   assert property (diverge && (divergence.cause == DIVERGE_MISMATCH) |-> $past(mismatch_seen, 2));
   a_host_raised :
-  assert property (waiting && named_down && !diverged_q |-> ##[1:2] (diverge || !active));
+  assert property (judged && !eviction && named_down && !diverged_q |-> ##[1:2] (diverge || !active));
+  a_host_not_eviction :
+  assert property (diverge && (divergence.cause == DIVERGE_HOST) |-> divergence.expected_opcode !=
+      RECORD_OPCODE_W'(OP_EVICT));
+  a_eviction_observed :
+  assert property (diverge && (divergence.expected_opcode == RECORD_OPCODE_W'(OP_EVICT)) &&
+      divergence.observed_valid |-> (divergence.observed_opcode == RECORD_OPCODE_W'(OP_EVICT)) &&
+      (divergence.host == '0));
+
+  // the replay start walk holds back every record and every outcome but a length of 0
+  a_walk_wait_from_start :
+  assert property (start |=> walk_wait_q);
+  a_walk_wait_ends :
+  assert property (walk_wait_q && !start && filter_replay_walk_done_i.valid &&
+      (filter_replay_walk_done_i.reason == WALK_REPLAY) |=> !walk_wait_q);
+  a_walk_wait_held :
+  assert property (walk_wait_q && !start && !(filter_replay_walk_done_i.valid &&
+      (filter_replay_walk_done_i.reason == WALK_REPLAY)) |=> walk_wait_q);
+  a_lost_of_record :
+  assert property (replay_arbiter_valid_o |-> replay_arbiter_lost_o == present_cause[0]);
+  a_no_record_in_walk :
+  assert property (walk_wait_q |-> !replay_arbiter_valid_o && !arbiter_replay_grant_i && !diverge);
+  c_eviction_granted :
+  cover property (arbiter_replay_grant_i && eviction);
   a_timeout_real :
   assert property (diverge && (divergence.cause == DIVERGE_TIMEOUT) |-> $past(
       waiting && (regs_replay_timeout_i != '0) && (wait_q >= regs_replay_timeout_i), 2
@@ -246,8 +288,15 @@ bind edg_replay_sequencer edg_replay_sequencer_sva #(
     .replay_arbiter_host_o     (replay_arbiter_host_o),
     .replay_arbiter_opcode_o   (replay_arbiter_opcode_o),
     .replay_arbiter_line_o     (replay_arbiter_line_o),
+    .replay_arbiter_lost_o     (replay_arbiter_lost_o),
     .arbiter_replay_grant_i    (arbiter_replay_grant_i),
+    .filter_replay_evict_i     (filter_replay_evict_i),
+    .filter_replay_walk_done_i (filter_replay_walk_done_i),
     .run                       (run),
+    .step                      (step),
+    .walk_wait_q               (walk_wait_q),
+    .eviction_granted_q        (eviction_granted_q),
+    .present_cause             (present_q.cause),
     .done_q                    (done_q),
     .diverged_q                (diverged_q),
     .present_valid_q           (present_valid_q),

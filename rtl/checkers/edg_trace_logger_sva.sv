@@ -31,14 +31,16 @@ module edg_trace_logger_sva
     input trace_counters_t                          log_regs_counters_o,
 
     // packer
-    input logic [3:0] pack_count_q,
-    input logic       pack_start_take,
-    input logic       pack_commit_valid,
-    input logic       pack_commit_drop,
-    input logic       pack_gap_written,
-    input logic       pack_tail_take,
-    input logic       pack_stop_pending_q,
-    input logic       pack_line_formed,
+    input logic    [3:0] pack_count_q,
+    input logic          pack_start_take,
+    input logic          pack_commit_valid,
+    input logic          pack_commit_drop,
+    input logic          pack_gap_written,
+    input logic          pack_tail_take,
+    input logic          pack_stop_pending_q,
+    input logic          pack_line_formed,
+    input record_t       pack_commit_record,
+    input logic          pack_commit_eviction,
 
     // ring
     input logic [RING_W-1:0] ring_write_index_q,
@@ -110,6 +112,18 @@ module edg_trace_logger_sva
   ));
   a_header_known :
   assert property (log_arbiter_request_o |-> !$isunknown(log_arbiter_header_o));
+
+  // eviction records name no host and no tag, and carry the victim's kind
+  a_eviction_record :
+  assert property (
+      pack_commit_valid && pack_commit_eviction
+      |-> (pack_commit_record.opcode == RECORD_OPCODE_W'(OP_EVICT)) && (pack_commit_record.host == '0)
+          && (pack_commit_record.tag == '0)
+          && (pack_commit_record.cause == CAUSE_W'(arbiter_log_commit_i.header.lost)));
+  a_host_record_opcode :
+  assert property (
+      pack_commit_valid && !pack_commit_eviction
+      |-> (pack_commit_record.opcode != RECORD_OPCODE_W'(OP_EVICT)) && (pack_commit_record.cause == '0));
 
   // log requester handshake
   a_grant_requested :
@@ -425,6 +439,8 @@ bind edg_trace_logger edg_trace_logger_sva #(
     .pack_tail_take           (u_pack.tail_take),
     .pack_stop_pending_q      (u_pack.stop_pending_q),
     .pack_line_formed         (u_pack.line_formed),
+    .pack_commit_record       (u_pack.commit_record),
+    .pack_commit_eviction     (u_pack.commit_eviction),
     .ring_write_index_q       (u_ring.write_index_q),
     .ring_read_index_q        (u_ring.read_index_q),
     .ring_used_q              (u_ring.used_q),

@@ -24,21 +24,22 @@ module tb_extent_table;
 
   always #5 clk = ~clk;
 
-  extent_lookup_t  [    NUM_HOSTS-1:0]      lookup;
-  extent_result_t  [    NUM_HOSTS-1:0]      result;
-  epoch_event_t    [    NUM_HOSTS-1:0]      drop;
-  logic            [    NUM_HOSTS-1:0]      write_pending;
-  logic            [    NUM_HOSTS-1:0]      stall;
-  logic            [    NUM_HOSTS-1:0]      idle;
-  logic                                     init_done;
-  epoch_done_t     [ NUM_CHANNELS-1:0][1:0] done_events;
-  extent_walk_t                             walk;
-  logic                                     walk_done;
-  logic                                     command_valid;
-  extent_command_t                          command;
-  logic            [POOL_EXTENT_W-1:0]      trace_base;
-  extent_state_t                            state;
-  logic                                     command_done;
+  extent_lookup_t  [    NUM_HOSTS-1:0]                     lookup;
+  extent_result_t  [    NUM_HOSTS-1:0]                     result;
+  epoch_event_t    [    NUM_HOSTS-1:0]                     drop;
+  logic            [    NUM_HOSTS-1:0]                     write_pending;
+  logic            [    NUM_HOSTS-1:0]                     stall;
+  logic            [    NUM_HOSTS-1:0]                     idle;
+  logic                                                    init_done;
+  epoch_done_t     [ NUM_CHANNELS-1:0][COMPLETE_PORTS-1:0] done_events;
+  extent_walk_t                                            walk;
+  walk_done_t      [ NUM_CHANNELS-1:0]                     walk_done;
+  reverse_write_t                                          reverse;
+  logic                                                    command_valid;
+  extent_command_t                                         command;
+  logic            [POOL_EXTENT_W-1:0]                     trace_base;
+  extent_state_t                                           state;
+  logic                                                    command_done;
 
   edg_extent_table #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -56,6 +57,7 @@ module tb_extent_table;
       .tracker_extent_done_i         (done_events),
       .extent_filter_walk_o          (walk),
       .filter_extent_walk_done_i     (walk_done),
+      .extent_filter_reverse_o       (reverse),
       .regs_extent_command_valid_i   (command_valid),
       .regs_extent_command_i         (command),
       .regs_extent_trace_base_i      (trace_base),
@@ -73,6 +75,7 @@ module tb_extent_table;
   logic            [PLAIN_HOSTS-1:0] plain_stall;
   logic                              plain_init_done;
   extent_walk_t                      plain_walk;
+  reverse_write_t                    plain_reverse;
   extent_state_t                     plain_state;
   logic                              plain_done;
 
@@ -92,7 +95,8 @@ module tb_extent_table;
       .extent_init_done_o            (plain_init_done),
       .tracker_extent_done_i         ('0),
       .extent_filter_walk_o          (plain_walk),
-      .filter_extent_walk_done_i     (1'b0),
+      .filter_extent_walk_done_i     ('0),
+      .extent_filter_reverse_o       (plain_reverse),
       .regs_extent_command_valid_i   (plain_command_valid),
       .regs_extent_command_i         (plain_command),
       .regs_extent_trace_base_i      (POOL_EXTENT_W'(12'h800)),
@@ -101,10 +105,10 @@ module tb_extent_table;
   );
 
   // reference state
-  extent_entry_t                       map_model          [NUM_HOSTS] [EXTENTS];
-  reverse_entry_t                      reverse_model      [  EXTENTS];
-  logic                                epoch_model        [NUM_HOSTS];
-  int                                  inflight_model     [NUM_HOSTS] [      2];
+  extent_entry_t                       map_model           [   NUM_HOSTS] [EXTENTS];
+  reverse_entry_t                      reverse_model       [     EXTENTS];
+  logic                                epoch_model         [   NUM_HOSTS];
+  int                                  inflight_model      [   NUM_HOSTS] [      2];
 
   // command in progress
   logic                                command_busy;
@@ -114,16 +118,24 @@ module tb_extent_table;
   logic            [POOL_EXTENT_W-1:0] active_pool_extent;
   int                                  active_start;
   int                                  active_serial;
-  int                                  active_stage       [NUM_HOSTS];
+  int                                  active_stage        [   NUM_HOSTS];
   logic                                refusal_expected;
   int                                  refusal_cycle;
   int                                  finish_cycle;
 
-  // filter walk, 0 before the request, 1 while it runs, 2 once its completion is given
+  // filter walk, 0 before the request, 1 while it runs, 2 once every channel has reported it
   int                                  walk_phase;
-  int                                  walk_due;
+  int                                  walk_due            [NUM_CHANNELS];
+  logic                                walk_reported       [NUM_CHANNELS];
   int                                  walk_done_at;
   int                                  walk_seen_cycle;
+  int                                  walk_partial;
+  int                                  walk_other_reasons;
+
+  // reverse map copy expected in this cycle
+  logic                                reverse_expected;
+  reverse_write_t                      reverse_model_write;
+  int                                  reverse_copies;
 
   // A lookup may return any stage between low and high, and never one below a stage its host
   // has already returned for the running command.
@@ -273,15 +285,19 @@ module tb_extent_table;
     command_busy     = 1'b0;
     refusal_expected = 1'b0;
     walk_phase       = 0;
-    walk_due         = 0;
     walk_done_at     = 0;
-    lookup           = '0;
-    drop             = '0;
-    done_events      = '0;
-    walk_done        = 1'b0;
-    idle             = '1;
-    command_valid    = 1'b0;
-    command          = '0;
+    reverse_expected = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      walk_due[c]      = 0;
+      walk_reported[c] = 1'b0;
+    end
+    lookup        = '0;
+    drop          = '0;
+    done_events   = '0;
+    walk_done     = '0;
+    idle          = '1;
+    command_valid = 1'b0;
+    command       = '0;
   endtask
 
   function automatic int random_index();
@@ -312,9 +328,21 @@ module tb_extent_table;
     return cmd;
   endfunction
 
-  // walk completions, given after a random delay or at a set cycle
+  // Walk completions of each channel, given after random delays or with the last at a set
+  // cycle. Walks of other reasons end at random and must be ignored.
   task automatic walk_service();
-    walk_done = 1'b0;
+    int reported;
+    walk_done = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if ($urandom_range(63) == 0) begin
+        walk_done[c] = '{
+            valid: 1'b1,
+            reason: walk_reason_e'($urandom_range(int'(WALK_FATAL), int'(WALK_REPLAY))),
+            host: HOST_ID_W'($urandom)
+        };
+        walk_other_reasons++;
+      end
+    end
     if (walk.valid) begin
       walk_seen_cycle = cycle;
       if (!command_busy || !active_coherent || (walk_phase != 0)) begin
@@ -335,13 +363,50 @@ module tb_extent_table;
         end
       end
       walk_phase = 1;
-      walk_due   = cycle + 1 + (($urandom_range(3) == 0) ? $urandom_range(200) : $urandom_range(8));
-      if (walk_done_at > cycle) walk_due = walk_done_at;
-    end else if ((walk_phase == 1) && (cycle >= walk_due)) begin
-      walk_done    = 1'b1;
-      walk_phase   = 2;
-      walk_done_at = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        walk_reported[c] = 1'b0;
+        walk_due[c] = cycle + 1 +
+            (($urandom_range(3) == 0) ? $urandom_range(200) : $urandom_range(8));
+        if (walk_done_at > cycle) begin
+          walk_due[c] = (c == NUM_CHANNELS - 1) ? walk_done_at :
+              walk_done_at - $urandom_range(walk_done_at - cycle - 1);
+        end
+      end
+    end else if (walk_phase == 1) begin
+      reported = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!walk_reported[c] && (cycle >= walk_due[c])) begin
+          walk_done[c]     = '{valid: 1'b1, reason: WALK_RELEASE, host: '0};
+          walk_reported[c] = 1'b1;
+        end
+        if (walk_reported[c]) reported++;
+      end
+      if (reported == NUM_CHANNELS) begin
+        walk_phase   = 2;
+        walk_done_at = 0;
+      end else if (reported != 0) begin
+        walk_partial++;
+      end
     end
+  endtask
+
+  // the filters' copy of the reverse map is written in the cycle of a coherent add's done
+  task automatic check_reverse();
+    if (plain_reverse.valid) fail("table without the filter wrote the filters' reverse map");
+    if (reverse.valid !== reverse_expected) begin
+      fail($sformatf("reverse map copy valid %b, expected %b", reverse.valid, reverse_expected));
+    end else if (reverse_expected && ((reverse.pool_extent !== reverse_model_write.pool_extent)
+                                      || (reverse.index !== reverse_model_write.index))) begin
+      fail($sformatf(
+           "reverse map copy of pool extent %h index %h, expected %h and %h",
+           reverse.pool_extent,
+           reverse.index,
+           reverse_model_write.pool_extent,
+           reverse_model_write.index
+           ));
+    end
+    if (reverse_expected) reverse_copies++;
+    reverse_expected = 1'b0;
   endtask
 
   task automatic check_result(input pending_lookup_t pending);
@@ -435,6 +500,12 @@ module tb_extent_table;
       end
       if ((active_command.cmd == EXT_CMD_ADD) && active_command.coherent) begin
         reverse_model[active_command.pool_extent] = '{present: 1'b1, index: active_command.index};
+        reverse_expected = 1'b1;
+        reverse_model_write = '{
+            valid: 1'b1,
+            pool_extent: active_command.pool_extent,
+            index: active_command.index
+        };
       end
       if (active_coherent) begin
         reverse_model[active_pool_extent] = '0;
@@ -543,13 +614,14 @@ module tb_extent_table;
 
   // one cycle of the bench, between the falling and the rising edge
   task automatic step(input int lookup_percent, input int command_percent);
-    int slot_used[NUM_CHANNELS][2];
+    int slot_used[NUM_CHANNELS][COMPLETE_PORTS];
 
     drop          = '0;
     done_events   = '0;
     command_valid = 1'b0;
 
     check_done();
+    check_reverse();
     if (command_busy && (cycle - active_start > COMMAND_TIMEOUT)) begin
       fail("command did not finish");
       command_busy = 1'b0;
@@ -566,15 +638,14 @@ module tb_extent_table;
 
     // completions at memory, at most one per channel side
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      slot_used[c][0] = 0;
-      slot_used[c][1] = 0;
+      for (int s = 0; s < COMPLETE_PORTS; s++) slot_used[c][s] = 0;
     end
     for (int i = 0; i < inflight.size(); i++) begin
       if (inflight[i].due <= cycle) begin
         int c;
         int s;
         c = 32'($urandom_range(NUM_CHANNELS - 1));
-        s = 32'($urandom_range(1));
+        s = 32'($urandom_range(COMPLETE_PORTS - 1));
         if (slot_used[c][s] == 0) begin
           slot_used[c][s] = 1;
           done_events[c][s] = '{
@@ -681,6 +752,7 @@ module tb_extent_table;
       end else if (i > 1) begin
         check_done();
       end
+      check_reverse();
       @(negedge clk);
       command_valid = 1'b0;
       cycle++;
@@ -713,6 +785,7 @@ module tb_extent_table;
     done_events   = '0;
     command_valid = 1'b0;
     check_done();
+    check_reverse();
     walk_service();
   endtask
 
@@ -1126,7 +1199,7 @@ module tb_extent_table;
     if (at_step >= 1) wait_walk_phase(1, 400);
     if (at_step >= 2) begin
       held_request(0, 77, cycle + 300);
-      walk_due = cycle + 5;
+      for (int c = 0; c < NUM_CHANNELS; c++) walk_due[c] = cycle + 1 + c;
       wait_walk_phase(2, 100);
       quiet_steps(20);
     end
@@ -1329,6 +1402,12 @@ module tb_extent_table;
     end
     if (coherent_releases < 10) fail($sformatf("only %0d coherent releases", coherent_releases));
     if (releasing_passed == 0) fail("no request passed on a releasing entry");
+    $display("reverse map copies %0d, cycles with a partly reported walk %0d, other walks %0d",
+             reverse_copies, walk_partial, walk_other_reasons);
+    if (reverse_copies < 10) fail($sformatf("only %0d reverse map copies", reverse_copies));
+    if ((NUM_CHANNELS > 1) && (walk_partial == 0))
+      fail("no walk was reported by some channels only");
+    if (walk_other_reasons == 0) fail("no walk of another reason was reported");
     if (errors != 0) $fatal(1, "tb_extent_table: %0d errors", errors);
     $display("tb_extent_table: pass");
     $finish;

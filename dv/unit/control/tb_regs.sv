@@ -1,13 +1,14 @@
 module tb_regs;
   import edg_pkg::*;
 
-  localparam int unsigned BUILDS = 3;
+  localparam int unsigned BUILDS = 4;
   localparam int unsigned RANDOM_ACCESSES = 6000;
 
-  // large, small and formal builds, each with a register block of its own
+  // large, small and formal builds, and the large build without the filter, each with a
+  // register block of its own
   function automatic int unsigned build_hosts(input int unsigned build);
     case (build)
-      0: return 8;
+      0, 3: return 8;
       1: return 2;
       default: return 2;
     endcase
@@ -15,7 +16,7 @@ module tb_regs;
 
   function automatic int unsigned build_channels(input int unsigned build);
     case (build)
-      0: return 4;
+      0, 3: return 4;
       1: return 1;
       default: return 2;
     endcase
@@ -23,7 +24,7 @@ module tb_regs;
 
   function automatic int unsigned build_trackers(input int unsigned build);
     case (build)
-      0: return 192;
+      0, 3: return 192;
       1: return 64;
       default: return 4;
     endcase
@@ -31,9 +32,31 @@ module tb_regs;
 
   function automatic int unsigned build_records(input int unsigned build);
     case (build)
-      0: return 8192;
+      0, 3: return 8192;
       1: return 2048;
       default: return 512;
+    endcase
+  endfunction
+
+  function automatic bit build_coherent(input int unsigned build);
+    return build != 3;
+  endfunction
+
+  // BUILD and EVICT_RESERVE reset values as the register table lists them
+  function automatic logic [31:0] build_listed(input int unsigned build);
+    case (build)
+      0: return 32'h2002_C048;
+      1: return 32'h0802_4012;
+      2: return 32'h0202_0422;
+      default: return 32'h2000_C048;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] evict_reserve_listed(input int unsigned build);
+    case (build)
+      0: return 32'd16;
+      1: return 32'd4;
+      default: return 32'd1;
     endcase
   endfunction
 
@@ -51,8 +74,13 @@ module tb_regs;
     localparam int unsigned NUM_CHANNELS = build_channels(b);
     localparam int unsigned TRACKERS = build_trackers(b);
     localparam int unsigned LOG_RECORDS = build_records(b);
+    localparam bit COHERENT = build_coherent(b);
+    localparam int EVICT_RESERVE_RESET_RULE =
+        ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) > 1 ?
+        ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) : 1;
     localparam int CHANNEL_END = 'h400 + 'h40 * int'(NUM_CHANNELS);
-    localparam int SWEEP_END = 'h600;
+    localparam int FILTER_END = 'h600 + 'h40 * int'(NUM_CHANNELS);
+    localparam int SWEEP_END = 'h800;
 
     logic rst_n = 1'b1;
 
@@ -92,13 +120,18 @@ module tb_regs;
     logic            [   NUM_HOSTS-1:0]              request;
     host_event_t     [   NUM_HOSTS-1:0]              host_events;
     channel_event_t  [NUM_CHANNELS-1:0]              channel_events;
+    walk_status_t    [NUM_CHANNELS-1:0]              walk_status;
+    filter_event_t   [NUM_CHANNELS-1:0]              filter_events;
+    logic            [NUM_CHANNELS-1:0][HOST_ID_W:0] snoops_sent;
+    coherent_event_t [NUM_CHANNELS-1:0]              coherent_events;
     logic                                            irq;
 
     edg_regs #(
         .NUM_HOSTS   (NUM_HOSTS),
         .NUM_CHANNELS(NUM_CHANNELS),
         .TRACKERS    (TRACKERS),
-        .LOG_RECORDS (LOG_RECORDS)
+        .LOG_RECORDS (LOG_RECORDS),
+        .COHERENT    (COHERENT)
     ) dut (
         .clk                        (clk),
         .rst_n                      (rst_n),
@@ -136,6 +169,10 @@ module tb_regs;
         .ingress_regs_request_i     (request),
         .response_regs_event_i      (host_events),
         .tracker_regs_event_i       (channel_events),
+        .filter_regs_walk_status_i  (walk_status),
+        .filter_regs_event_i        (filter_events),
+        .response_regs_snoops_i     (snoops_sent),
+        .tracker_regs_coherent_i    (coherent_events),
         .pool_irq_o                 (irq)
     );
 
@@ -160,7 +197,9 @@ module tb_regs;
     logic [IRQ_W-1:0] irq_status_model;
     logic [31:0] host_counts[NUM_HOSTS][3];
     logic [31:0] channel_counts[NUM_CHANNELS][5];
+    logic [31:0] filter_counts[NUM_CHANNELS][7];
     logic [31:0] error_log_model[NUM_HOSTS];
+    logic [31:0] snoop_timeouts_model;
 
     // command pulses the block must show in the current cycle, and their totals
     logic [3:0] command_expected;
@@ -176,8 +215,8 @@ module tb_regs;
     endtask
 
     function automatic logic [31:0] build_value();
-      return (32'(LOG_RECORDS / 16) << 20) | (32'(TRACKERS) << 8) | (32'(NUM_CHANNELS) << 4)
-           | 32'(NUM_HOSTS);
+      return (32'(LOG_RECORDS / 16) << 20) | (32'(COHERENT) << 17) | (32'(TRACKERS) << 8)
+           | (32'(NUM_CHANNELS) << 4) | 32'(NUM_HOSTS);
     endfunction
 
     function automatic logic [31:0] log_reserve_reset();
@@ -210,6 +249,10 @@ module tb_regs;
           'h044: r = '{KIND_RW, 32'h7FFF_0FFF, '0};
           'h048: r = '{KIND_WO, '0, '0};
           'h04C: r = '{KIND_OTHER, '0, '0};
+          'h050: if (COHERENT) r = '{KIND_SHADOW, 32'hF_FFFF, 32'h1_0000};
+          'h054: if (COHERENT) r = '{KIND_SHADOW, 32'h1FF, evict_reserve_listed(b)};
+          'h058: if (COHERENT) r = '{KIND_OTHER, '0, '0};
+          'h05C: if (COHERENT) r = '{KIND_OTHER, '0, '0};
           'h080: r = '{KIND_RW, 32'h74, '0};
           'h084: r = '{KIND_OTHER, '0, '0};
           'h088: r = '{KIND_RW, host_bits(), '0};
@@ -262,6 +305,10 @@ module tb_regs;
         if (offset == 'h1C) r = '{KIND_RW, 32'hFFFF_FFFF, '0};
         else if (offset <= 'h28) r = '{KIND_OTHER, '0, '0};
       end
+      if (COHERENT && (address >= 'h600) && (address < FILTER_END)) begin
+        offset = (address - 'h600) % 'h40;
+        if (offset <= 'h18) r = '{KIND_OTHER, '0, '0};
+      end
       return r;
     endfunction
 
@@ -310,7 +357,21 @@ module tb_regs;
           return {16'd0, fatal, 6'd0, extent_state.busy, init_done};
         end
         'h010: return 32'(irq_status_model);
+        'h058: begin
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            if (walk_status[c].busy) begin
+              return {
+                25'd0,
+                (walk_status[c].reason == WALK_FATAL) ? walk_status[c].host : 3'd0,
+                3'(walk_status[c].reason),
+                1'b1
+              };
+            end
+          end
+          return '0;
+        end
         'h04C: return {25'd0, extent_state.status, 2'd0, extent_state.done, extent_state.busy};
+        'h05C: return snoop_timeouts_model;
         'h084: begin
           return {
             22'd0,
@@ -345,7 +406,8 @@ module tb_regs;
             15'd0,
             host_state[block].outstanding,
             host_state[block].cause,
-            2'd0,
+            1'b0,
+            COHERENT && host_state[block].clearing,
             host_state[block].active,
             host_state[block].fatal
           };
@@ -355,6 +417,11 @@ module tb_regs;
           'h3C: return host_counts[block][2];
           default: return 'x;
         endcase
+      end
+      if (address >= 'h600) begin
+        block  = (address - 'h600) / 'h40;
+        offset = (address - 'h600) % 'h40;
+        return filter_counts[block][offset/4];
       end
       block  = (address - 'h400) / 'h40;
       offset = (address - 'h400) % 'h40;
@@ -381,6 +448,8 @@ module tb_regs;
         3: return 32'($urandom_range('h0C, 'h20)) & ~3;
         4, 5: return 32'($urandom_range('h80, 'hFF)) & ~(($urandom_range(7) == 0) ? 0 : 3);
         6: return 'h400 + 'h40 * 32'($urandom_range(NUM_CHANNELS - 1)) + 'h1C;
+        7: return 'h600 + 32'($urandom_range('h1FF)) & ~(($urandom_range(7) == 0) ? 0 : 3);
+        8: return 32'($urandom_range('h4C, 'h5C)) & ~3;
         default: return 'h100 + 32'($urandom_range('h3FF)) & ~(($urandom_range(7) == 0) ? 0 : 3);
       endcase
     endfunction
@@ -556,6 +625,20 @@ module tb_regs;
           || (config_out.log_reserve !== TRACKER_COUNT_W'(active_model['h0BC]))) begin
         fail("global configuration differs from the committed values");
       end
+      if (COHERENT && ((config_out.snoop_timeout !== TIMEOUT_W'(active_model['h050]))
+          || (config_out.evict_reserve !== TRACKER_COUNT_W'(active_model['h054])))) begin
+        fail($sformatf(
+             "snoop timeout %h and eviction reserve %h, expected %h and %h",
+             config_out.snoop_timeout,
+             config_out.evict_reserve,
+             active_model['h050],
+             active_model['h054]
+             ));
+      end
+      if (!COHERENT && ((config_out.snoop_timeout !== TIMEOUT_W'(20'h1_0000))
+          || (config_out.evict_reserve !== TRACKER_COUNT_W'(16)))) begin
+        fail("snoop timeout or eviction reserve left its reset value without the filter");
+      end
       if (trace_config !== trace_model()) begin
         fail($sformatf("trace configuration %h, expected %h", trace_config, trace_model()));
       end
@@ -584,12 +667,14 @@ module tb_regs;
         end
       end
       irq_status_model = '0;
+      snoop_timeouts_model = '0;
       for (int h = 0; h < NUM_HOSTS; h++) begin
         for (int i = 0; i < 3; i++) host_counts[h][i] = '0;
         error_log_model[h] = '0;
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int i = 0; i < 5; i++) channel_counts[c][i] = '0;
+        for (int i = 0; i < 7; i++) filter_counts[c][i] = '0;
       end
     endtask
 
@@ -601,6 +686,10 @@ module tb_regs;
       request         = '0;
       host_events     = '0;
       channel_events  = '0;
+      walk_status     = '0;
+      filter_events   = '0;
+      snoops_sent     = '0;
+      coherent_events = '0;
       trace_status    = '0;
       trace_stopped   = 1'b0;
       trace_counters  = '0;
@@ -622,6 +711,12 @@ module tb_regs;
       trace_status = trace_status_t'($bits(trace_status_t)'($urandom));
       replay_status = replay_status_t'($bits(replay_status_t)'($urandom));
       divergence = divergence_t'({$urandom, $urandom, $urandom, $urandom});
+      for (int h = 0; h < NUM_HOSTS; h++) host_state[h].clearing = 1'($urandom);
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        walk_status[c].busy   = ($urandom_range(2) == 0);
+        walk_status[c].reason = walk_reason_e'($urandom_range(4));
+        walk_status[c].host   = HOST_ID_W'($urandom);
+      end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         trace_counters[c] = trace_counters_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
       end
@@ -636,6 +731,71 @@ module tb_regs;
       {replay_done, replay_diverged, trace_stopped} = '0;
     endtask
 
+    // hosts made fatal in the cycle after the next falling edge, cause 10 counted once each
+    task automatic make_fatal(input logic [7:0] hosts, input fatal_e cause);
+      @(negedge clk);
+      set_fatal(hosts, cause);
+    endtask
+
+    function automatic void set_fatal(input logic [7:0] hosts, input fatal_e cause);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (hosts[h] && !host_state[h].fatal) begin
+          host_state[h].fatal = 1'b1;
+          host_state[h].cause = cause;
+          irq_status_model[IRQ_HOST_FATAL] = 1'b1;
+          if (cause == FATAL_SNOOP_TIMEOUT) snoop_timeouts_model++;
+        end
+      end
+    endfunction
+
+    function automatic void set_restarted(input logic [7:0] hosts);
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (hosts[h]) begin
+          host_state[h].fatal = 1'b0;
+          host_state[h].cause = FATAL_NONE;
+        end
+      end
+    endfunction
+
+    task automatic restart_hosts(input logic [7:0] hosts);
+      @(negedge clk);
+      set_restarted(hosts);
+    endtask
+
+    // the count read at 0x05C against a value the test states
+    task automatic expect_snoop_timeouts(input logic [31:0] value);
+      if (snoop_timeouts_model !== value) begin
+        fail($sformatf("snoop timeout model %h, test expects %h", snoop_timeouts_model, value));
+      end
+      check_access(1'b0, 'h05C, '0, '0);
+    endtask
+
+    // back-door load of the count and of the checker's model, for the wrap
+    event        preload_request;
+    logic [31:0] preload_value;
+
+    if (COHERENT) begin : g_preload
+      always @(preload_request) begin
+        $assertoff(0, dut.u_regs_sva, dut.g_filter.u_filter.u_regs_filter_sva);
+        force dut.g_filter.u_filter.u_snoop_timeouts.count_q = preload_value;
+        force dut.u_regs_sva.snoop_timeouts_model_q = preload_value;
+        @(posedge clk);
+        #1;
+        release dut.g_filter.u_filter.u_snoop_timeouts.count_q;
+        release dut.u_regs_sva.snoop_timeouts_model_q;
+        @(posedge clk);
+        $asserton(0, dut.u_regs_sva, dut.g_filter.u_filter.u_regs_filter_sva);
+      end
+    end
+
+    task automatic preload_snoop_timeouts(input logic [31:0] value);
+      @(negedge clk);
+      preload_value = value;
+      ->preload_request;
+      snoop_timeouts_model = value;
+      repeat (3) @(negedge clk);
+    endtask
+
     // events for the counters and the error log, counted by the model
     task automatic drive_events(input int cycles);
       repeat (cycles) begin
@@ -647,8 +807,13 @@ module tb_regs;
           request[h]                = ($urandom_range(3) == 0);
           host_events[h].response   = ($urandom_range(3) == 0);
           host_events[h].error      = ($urandom_range(15) == 0);
-          host_events[h].error_code = error_e'($urandom_range(1, 5));
+          host_events[h].error_code = error_e'($urandom_range(1, 6));
           host_events[h].error_tag  = TAG_W'($urandom);
+          if ($urandom_range(15) == 0) begin
+            if (host_state[h].fatal) set_restarted(8'(1 << h));
+            else if ($urandom_range(1) == 0) set_fatal(8'(1 << h), FATAL_SNOOP_TIMEOUT);
+            else set_fatal(8'(1 << h), fatal_e'($urandom_range(1, 9)));
+          end
           host_counts[h][0] += 32'(request[h]);
           host_counts[h][1] += 32'(host_events[h].response);
           host_counts[h][2] += 32'(host_events[h].error);
@@ -673,12 +838,30 @@ module tb_regs;
           channel_counts[c][4] += 32'(channel_events[c].poison);
           if (channel_events[c].mem_error) irq_status_model[IRQ_MEM_ERROR] = 1'b1;
         end
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          filter_events[c] = filter_event_t'($urandom_range(15));
+          snoops_sent[c] = ($urandom_range(3) == 0) ? (HOST_ID_W + 1)'($urandom_range(NUM_HOSTS)) :
+              '0;
+          coherent_events[c].owner_transfers = ($urandom_range(3) == 0) ?
+              (HOST_ID_W + 1)'($urandom_range(NUM_HOSTS)) : '0;
+          coherent_events[c].poisoned_line = ($urandom_range(7) == 0);
+          filter_counts[c][0] += 32'(filter_events[c].lookup);
+          filter_counts[c][1] += 32'(filter_events[c].hit);
+          filter_counts[c][2] += 32'(filter_events[c].victim);
+          filter_counts[c][3] += 32'(filter_events[c].eviction);
+          filter_counts[c][4] += 32'(snoops_sent[c]);
+          filter_counts[c][5] += 32'(coherent_events[c].owner_transfers);
+          filter_counts[c][6] += 32'(coherent_events[c].poisoned_line);
+        end
       end
       @(negedge clk);
-      request        = '0;
-      host_events    = '0;
-      channel_events = '0;
-      failed_reads   = '0;
+      request         = '0;
+      host_events     = '0;
+      channel_events  = '0;
+      failed_reads    = '0;
+      filter_events   = '0;
+      snoops_sent     = '0;
+      coherent_events = '0;
     endtask
 
     logic [31:0] data;
@@ -736,6 +919,13 @@ module tb_regs;
       // first cycle after reset, then every register at its reset value
       check_access(1'b0, 'h000, '0, '0);
       check_config();
+      if (build_value() !== build_listed(b)) begin
+        fail($sformatf("BUILD model %h, listed %h", build_value(), build_listed(b)));
+      end
+      if (COHERENT && (info('h054).reset !== 32'(EVICT_RESERVE_RESET_RULE))) begin
+        fail($sformatf(
+             "EVICT_RESERVE listed %0d, rule %0d", info('h054).reset, EVICT_RESERVE_RESET_RULE));
+      end
       sweep();
       for (int h = NUM_HOSTS; h < 8; h++) check_access(1'b0, 'h100 + 'h40 * h + 4, '0, '0);
 
@@ -744,7 +934,95 @@ module tb_regs;
         randomize_status();
         for (int a = 'h084; a <= 'h0DC; a += 4) check_access(1'b0, a, '0, '0);
         for (int a = 'h400; a < CHANNEL_END; a += 4) check_access(1'b0, a, '0, '0);
+        for (int h = 0; h < NUM_HOSTS; h++) check_access(1'b0, 'h11C + 'h40 * h, '0, '0);
+        check_access(1'b0, 'h058, '0, '0);
       end
+
+      // each walk reason and host on each channel alone, and the lowest busy channel first
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int r = 0; r < 8; r++) begin
+          walk_status = '0;
+          walk_status[c] = '{busy: 1'b1, reason: walk_reason_e'(r % 5), host: HOST_ID_W'(7 - r)};
+          if (c + 1 < NUM_CHANNELS) begin
+            walk_status[c+1] = '{busy: 1'b1, reason: WALK_FATAL, host: HOST_ID_W'(r)};
+          end
+          check_access(1'b0, 'h058, '0, '0);
+          walk_status[c].busy = 1'b0;
+          check_access(1'b0, 'h058, '0, '0);
+        end
+      end
+      walk_status = '0;
+      check_access(1'b0, 'h058, '0, '0);
+
+      // snoop timeout count: one host, two in a cycle, other causes, a restart, then the wrap
+      check_access(1'b1, 'h010, 32'h7F, 4'h1);
+      irq_status_model = '0;
+      expect_snoop_timeouts(0);
+      make_fatal(8'b01, FATAL_SNOOP_TIMEOUT);
+      expect_snoop_timeouts(1);
+      repeat (5) @(negedge clk);
+      expect_snoop_timeouts(1);
+      restart_hosts(8'b01);
+      make_fatal(8'b11, FATAL_SNOOP_TIMEOUT);
+      expect_snoop_timeouts(3);
+      restart_hosts(8'b11);
+      make_fatal(8'b01, FATAL_RSP_TIMEOUT);
+      make_fatal(8'b10, FATAL_ANSWER_KIND);
+      expect_snoop_timeouts(3);
+      make_fatal(8'b11, FATAL_SNOOP_TIMEOUT);
+      expect_snoop_timeouts(3);
+      restart_hosts(8'b11);
+      // fatal low for exactly one cycle between two timeouts of host 1
+      make_fatal(8'b10, FATAL_SNOOP_TIMEOUT);
+      restart_hosts(8'b10);
+      make_fatal(8'b10, FATAL_SNOOP_TIMEOUT);
+      expect_snoop_timeouts(5);
+      // every host in one cycle, then every host but host 0, which takes another cause
+      restart_hosts(8'hFF);
+      make_fatal(8'hFF, FATAL_SNOOP_TIMEOUT);
+      expect_snoop_timeouts(32'(5 + NUM_HOSTS));
+      restart_hosts(8'hFF);
+      make_fatal(8'hFE, FATAL_SNOOP_TIMEOUT);
+      set_fatal(8'h01, FATAL_OPCODE);
+      expect_snoop_timeouts(32'(4 + 2 * NUM_HOSTS));
+      for (int a = 'h00C; a <= 'h010; a += 4) check_access(1'b0, a, '0, '0);
+      for (int h = 0; h < NUM_HOSTS; h++) check_access(1'b0, 'h11C + 'h40 * h, '0, '0);
+      // writes leave the count alone
+      check_access(1'b1, 'h05C, 32'hFFFF_FFFF, 4'hF);
+      check_access(1'b1, 'h05C, 32'h0, 4'hF);
+      expect_snoop_timeouts(32'(4 + 2 * NUM_HOSTS));
+      // wrap at 2^32
+      restart_hosts(8'hFF);
+      preload_snoop_timeouts(32'hFFFF_FFFE);
+      expect_snoop_timeouts(32'hFFFF_FFFE);
+      make_fatal(8'h01, FATAL_SNOOP_TIMEOUT);
+      expect_snoop_timeouts(32'hFFFF_FFFF);
+      restart_hosts(8'h01);
+      make_fatal(8'hFF, FATAL_SNOOP_TIMEOUT);
+      expect_snoop_timeouts(32'(NUM_HOSTS - 1));
+      restart_hosts(8'hFF);
+
+      // an eviction reserve written as 0 reads back and applies as written
+      if (COHERENT) begin
+        check_access(1'b1, 'h054, 32'h0, 4'hF);
+        check_access(1'b1, 'h050, 32'hFFFF_FFFF, 4'h3);
+        check_access(1'b0, 'h054, '0, '0);
+        check_access(1'b0, 'h050, '0, '0);
+        check_config();
+        check_access(1'b1, 'h008, 32'h1, 4'h1);
+        check_config();
+        if (config_out.evict_reserve !== '0) fail("eviction reserve 0 not passed on as written");
+        check_access(1'b1, 'h054, 32'hFFFF_FFFF, 4'hF);
+        check_access(1'b1, 'h050, 32'h0, 4'hF);
+        check_access(1'b1, 'h008, 32'h1, 4'h1);
+        check_config();
+      end
+      for (int a = 'h050; a <= 'h05C; a += 4) begin
+        check_access(1'b1, a, 32'h0000_0ABC, 4'hF);
+        check_access(1'b0, a, '0, '0);
+      end
+      check_access(1'b1, 'h008, 32'h1, 4'h1);
+      check_config();
 
       // damage of each channel and the status bit, each read against a value set alone
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -978,6 +1256,16 @@ module tb_regs;
       drive_events(500);
       for (int a = 'h100; a < 'h100 + 'h40 * int'(NUM_HOSTS); a += 4) check_access(1'b0, a, '0, '0);
       for (int a = 'h400; a < CHANNEL_END; a += 4) check_access(1'b0, a, '0, '0);
+      for (int a = 'h600; a < 'h700; a += 4) check_access(1'b0, a, '0, '0);
+      check_access(1'b0, 'h05C, '0, '0);
+      if (snoop_timeouts_model < 32'(NUM_HOSTS - 1 + 10)) begin
+        fail($sformatf("only %0d snoop timeouts counted", snoop_timeouts_model));
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (COHERENT && (filter_counts[c][4] == 0 || filter_counts[c][5] == 0)) begin
+          fail($sformatf("channel %0d: no snoop or owner transfer to count", c));
+        end
+      end
       for (int h = 0; h < NUM_HOSTS; h++) check_access(1'b1, 'h130 + 'h40 * h, '0, 4'h0);
       drive_events(200);
       for (int h = 0; h < NUM_HOSTS; h++) check_access(1'b0, 'h130 + 'h40 * h, '0, '0);

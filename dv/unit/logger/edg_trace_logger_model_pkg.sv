@@ -104,6 +104,16 @@ package edg_trace_logger_model_pkg;
       commits.push_back(c);
     endfunction
 
+    // an eviction record names no host and no tag, and its cause field is the victim's kind
+    function void eviction(bit lost, bit [35:0] pool_line, bit [23:0] seq, bit [47:0] pick_time,
+                           longint time_in);
+      commit_t c;
+      c.record  = make_record(KIND_COMMIT, {2'b00, lost}, 0, 3'd7, 0, pool_line, seq, pick_time);
+      c.seq     = seq;
+      c.time_in = time_in;
+      commits.push_back(c);
+    endfunction
+
     function void stop(bit [2:0] cause, bit [23:0] next_seq, bit [47:0] time_value);
       stop_record = make_record(KIND_STOP, cause, 0, 0, 0, 0, next_seq, time_value);
       stopped     = 1'b1;

@@ -79,6 +79,9 @@ module tb_edg_trace_logger;
   // traffic knobs, percent per cycle
   int unsigned         host_percent;
   int unsigned         unlogged_percent;
+  int unsigned         eviction_percent = 15;
+  int unsigned         evictions_offered;
+  int unsigned         poison_evictions_offered;
   int unsigned         log_percent;
   bit                  log_paused;
   int unsigned         w_percent;
@@ -125,7 +128,7 @@ module tb_edg_trace_logger;
   bit                  counters_zero_check;
 
   // pool memory of the trace region
-  line_bits_t          memory              [bit [35:0]];
+  line_bits_t          memory                   [bit [35:0]];
 
   // tracker model
   typedef struct {
@@ -307,8 +310,15 @@ module tb_edg_trace_logger;
     // registered grant of the last pick
     commit = grant_next;
     next_seq = 24'(seq_counter);
-    if (grant_next.valid && grant_next.logged) begin
-      model.commit(grant_next.requester[2:0], grant_next.header.opcode, grant_next.header.tag,
+    if (grant_next.valid && grant_next.logged
+        && (grant_next.requester == REQUESTER_ID_W'(NUM_HOSTS + 1))) begin
+      model.eviction(grant_next.header.lost, pool_line_of_header(grant_next.header.line),
+                     grant_next.seq, grant_next.header.arrival, longint'(time_base));
+      offered++;
+      evictions_offered++;
+      if (grant_next.header.lost) poison_evictions_offered++;
+    end else if (grant_next.valid && grant_next.logged) begin
+      model.commit(grant_next.requester[2:0], grant_next.header.opcode[2:0], grant_next.header.tag,
                    pool_line_of_header(grant_next.header.line), grant_next.seq,
                    grant_next.header.arrival, longint'(time_base));
       offered++;
@@ -330,20 +340,33 @@ module tb_edg_trace_logger;
       grant_next.requester = REQUESTER_ID_W'(NUM_HOSTS);
       grant_next.header    = header;
     end else if (host_pick) begin
-      pool_line                 = random_pool_line();
-      arrival                   = 48'(time_base - $urandom_range(200, 20));
-      grant_next.valid          = 1'b1;
-      grant_next.requester      = REQUESTER_ID_W'($urandom_range(NUM_HOSTS - 1));
-      grant_next.header.opcode  = opcode_e'($urandom_range(2));
-      grant_next.header.tag     = 8'($urandom());
-      grant_next.header.line    = pool_line >> K;
-      grant_next.header.arrival = arrival;
-      grant_next.header.slot    = 4'($urandom());
-      grant_next.header.epoch   = 1'($urandom());
-      grant_next.seq            = 24'(seq_counter);
-      grant_next.first_class    = 1'($urandom());
-      grant_next.entry          = 8'($urandom());
-      grant_next.logged         = logging && !chance(unlogged_percent);
+      pool_line                  = random_pool_line();
+      arrival                    = 48'(time_base - $urandom_range(200, 20));
+      grant_next.valid           = 1'b1;
+      grant_next.requester       = REQUESTER_ID_W'($urandom_range(NUM_HOSTS - 1));
+      grant_next.header.opcode   = opcode_e'($urandom_range(int'(OP_EVC)));
+      grant_next.header.tag      = 8'($urandom());
+      grant_next.header.line     = pool_line >> K;
+      grant_next.header.arrival  = arrival;
+      grant_next.header.slot     = 4'($urandom());
+      grant_next.header.epoch    = 1'($urandom());
+      grant_next.seq             = 24'(seq_counter);
+      grant_next.first_class     = 1'($urandom());
+      grant_next.entry           = 8'($urandom());
+      grant_next.logged          = logging && !chance(unlogged_percent);
+      grant_next.header.coherent = 1'($urandom());
+      // an eviction commit of the victim offered at the pick, which takes the pick's time
+      if (chance(eviction_percent)) begin
+        grant_next.requester       = REQUESTER_ID_W'(NUM_HOSTS + 1);
+        grant_next.header.opcode   = OP_EVICT;
+        grant_next.header.tag      = '0;
+        grant_next.header.arrival  = time_base;
+        grant_next.header.lost     = 1'($urandom());
+        grant_next.header.coherent = 1'b1;
+        grant_next.header.slot     = '0;
+        grant_next.header.epoch    = 1'b0;
+        grant_next.first_class     = 1'b1;
+      end
       seq_counter++;
     end
 
@@ -730,7 +753,11 @@ module tb_edg_trace_logger;
   endtask
 
   task automatic report();
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed, %0d eviction records offered, %0d of them poison", passed,
+             failed, evictions_offered, poison_evictions_offered);
+    if (poison_evictions_offered == 0 || evictions_offered == poison_evictions_offered) begin
+      fail("eviction records of both kinds were not offered");
+    end
     if (failed != 0 || errors != 0) $fatal(1, "trace logger test failed");
     $finish;
   endtask

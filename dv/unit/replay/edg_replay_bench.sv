@@ -45,7 +45,14 @@ module edg_replay_bench
   logic                  [  HOST_ID_W-1:0] gate_host;
   opcode_e                                 gate_opcode;
   logic                  [POOL_LINE_W-1:0] gate_line;
+  logic                                    gate_lost;
+  // the arbiter lets evictions pass without a record until the first record is presented,
+  // while the start walk runs
+  logic                                    gate_walk;
+  bit                                      gate_walk_q;
   logic                                    grant;
+  victim_offer_t                           offer;
+  walk_done_t                              walk_done;
 
   edg_replay_sequencer #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -64,11 +71,14 @@ module edg_replay_bench
       .ingress_replay_head_i     (heads),
       .ingress_replay_fatal_i    (fatal),
       .ingress_replay_active_i   (host_active),
+      .filter_replay_evict_i     (offer),
+      .filter_replay_walk_done_i (walk_done),
       .replay_arbiter_active_o   (gate_active),
       .replay_arbiter_valid_o    (gate_valid),
       .replay_arbiter_host_o     (gate_host),
       .replay_arbiter_opcode_o   (gate_opcode),
       .replay_arbiter_line_o     (gate_line),
+      .replay_arbiter_lost_o     (gate_lost),
       .arbiter_replay_grant_i    (grant)
   );
 
@@ -96,6 +106,10 @@ module edg_replay_bench
   int reset_after;
   int fatal_after[MODEL_HOSTS];
   bit inactive[MODEL_HOSTS];
+  int eviction_percent;
+  int victim_percent;
+  int walk_delay;
+  int other_walk_percent;
 
   // log source
   replay_log log;
@@ -111,8 +125,23 @@ module edg_replay_bench
   bit pushing[MODEL_HOSTS];
   request_t push_request[MODEL_HOSTS];
 
-  // arbiter: eligibility registered from the gate, pick one cycle later
+  // victims still to come, the buffer the offer shows, and a victim whose grant is in F1,
+  // which the registered offer still shows for one cycle
+  victim_t victims_coming[$];
+  victim_t victims[$];
+  bit victim_leaving;
+  bit keep_victims;
+  int walk_victims;
+  bit walk_running;
+  int walk_end_at;
+  bit eviction_walk_q;
+  int walk_evictions;
+
+  // arbiter: eligibility registered from the gate, pick one cycle later, the eviction
+  // requester at index HOSTS
   bit eligible_q[MODEL_HOSTS];
+  bit eviction_eligible_q;
+  int first_grant_cycle;
   bit gate_active_q;
   int picked;
 
@@ -128,7 +157,7 @@ module edg_replay_bench
     for (int h = 0; h < HOSTS; h++) begin
       if (head_valid[h] || storage[h].size() != 0 || stream[h].size() != 0) return 0;
     end
-    return 1;
+    return victims.size() == 0 && victims_coming.size() == 0 && !victim_leaving;
   endfunction
 
   function automatic void clear_environment();
@@ -144,6 +173,14 @@ module edg_replay_bench
     gate_active_q = 0;
     picked = NOWHERE;
     log_running = 0;
+    victims_coming.delete();
+    victims.delete();
+    victim_leaving = 0;
+    eviction_eligible_q = 0;
+    eviction_walk_q = 0;
+    gate_walk_q = 0;
+    walk_running = 0;
+    walk_end_at = 0;
   endfunction
 
   function automatic void default_knobs();
@@ -157,6 +194,12 @@ module edg_replay_bench
     abort_after_presented = NOWHERE;
     first_line_wait = 1;
     reset_after = NOWHERE;
+    eviction_percent = 0;
+    victim_percent = 40;
+    keep_victims = 0;
+    walk_victims = $urandom_range(3);
+    walk_delay = chance(20) ? $urandom_range(60, 1) : $urandom_range(4, 1);
+    other_walk_percent = 2;
     for (int h = 0; h < MODEL_HOSTS; h++) begin
       fatal_after[h] = NOWHERE;
       inactive[h] = 0;
@@ -165,7 +208,7 @@ module edg_replay_bench
 
   function automatic header_t random_header();
     header_t header;
-    header.opcode  = opcode_e'($urandom_range(2));
+    header.opcode  = opcode_e'($urandom_range(6));
     header.tag     = TAG_W'($urandom);
     header.line    = {4'($urandom), 32'($urandom)};
     header.arrival = {16'($urandom), 32'($urandom)};
@@ -212,6 +255,46 @@ module edg_replay_bench
     log_line.data = log_line.valid ? log.line_bits(line_index) : {16{$urandom}};
     log_line.failed = log_line.valid ? log.line_marked(line_index) : 1'($urandom);
 
+    // end of the replay start walk, and walks of other reasons that must not end the wait
+    walk_done = '0;
+    if (chance(other_walk_percent)) begin
+      walk_done = '{
+          valid: 1'b1,
+          reason: walk_reason_e'($urandom_range(3, 1)),
+          host: 3'($urandom)
+      };
+    end
+    // The walk leaves its own victims in the buffer at the start and ends once they have been
+    // evicted, and only then do commits make the victims that the log names.
+    if (command.start) begin
+      walk_running = 1;
+      repeat (walk_victims) begin
+        victims.push_back('{line: {4'($urandom), 32'($urandom)}, lost: 1'($urandom)});
+      end
+    end
+    if (walk_running && !command.start && relative >= walk_delay && victims.size() == 0 &&
+        !victim_leaving) begin
+      walk_done = '{valid: 1'b1, reason: WALK_REPLAY, host: '0};
+      walk_running = 0;
+      walk_end_at = cycle_count;
+    end
+
+    // victims arrive in the buffer, and the offer shows the oldest
+    if (!command.start && !walk_running && cycle_count > walk_end_at + 1 &&
+        victims_coming.size() != 0 && chance(
+            victim_percent
+        )) begin
+      victims.push_back(victims_coming.pop_front());
+    end
+    offer = '0;
+    offer.line = {4'($urandom), 32'($urandom)};
+    offer.lost = 1'($urandom);
+    if (victims.size() != 0) begin
+      offer.valid = 1'b1;
+      offer.line  = POOL_LINE_W'(victims[0].line);
+      offer.lost  = victims[0].lost;
+    end
+
     // arrivals and heads
     for (int h = 0; h < HOSTS; h++) begin
       int held = storage[h].size() + int'(head_valid[h]);
@@ -237,9 +320,12 @@ module edg_replay_bench
       bit held_back = gate_active_q && (h == blocked_host);
       if (eligible_q[h] && !held_back && chance(allow_percent)) candidates.push_back(h);
     end
+    if (eviction_eligible_q && chance(allow_percent)) candidates.push_back(HOSTS);
     picked = (candidates.size() != 0) ? candidates[$urandom_range(candidates.size()-1)] : NOWHERE;
     pick_any = (picked != NOWHERE);
-    grant = gate_active_q && pick_any;
+    // evictions of the walk's victims are not grants of a record
+    grant = gate_active_q && pick_any && !((picked == HOSTS) && eviction_walk_q);
+    if ((picked == HOSTS) && eviction_walk_q) walk_evictions++;
 
     #1;
 
@@ -252,7 +338,13 @@ module edg_replay_bench
     c.host = int'(gate_host);
     c.opcode = int'(gate_opcode);
     c.line = longint'(gate_line);
+    c.lost = gate_lost;
     c.grant = grant;
+    c.walk_done = walk_done.valid && (walk_done.reason == WALK_REPLAY);
+    c.offer_valid = offer.valid;
+    c.offer_line = longint'(offer.line);
+    c.offer_lost = offer.lost;
+    if (grant && first_grant_cycle == NOWHERE) first_grant_cycle = cycle_count;
     for (int h = 0; h < MODEL_HOSTS; h++) begin
       c.head_valid[h] = (h < HOSTS) && head_valid[h];
       c.head_opcode[h] = (h < HOSTS) ? head[h].opcode : 0;
@@ -279,7 +371,21 @@ module edg_replay_bench
                                      (longint'(gate_line) == head[h].line));
       eligible_q[h] = head_ok && gate_ok;
     end
+    gate_walk = gate_active && !gate_valid && (gate_walk_q || !gate_active_q);
+    gate_walk_q = gate_walk;
+    eviction_walk_q = gate_walk;
+    eviction_eligible_q = offer.valid && !victim_leaving && (picked != HOSTS) &&
+        (!gate_active || gate_walk ||
+         (gate_valid && !pick_any && int'(gate_opcode) == OPCODE_EVICT &&
+                          longint'(gate_line) == victims[0].line && gate_lost == victims[0].lost));
     gate_active_q = gate_active;
+
+    // the granted victim leaves the offer one cycle after its pick
+    if (victim_leaving) begin
+      void'(victims.pop_front());
+      victim_leaving = 0;
+    end
+    if (picked == HOSTS) victim_leaving = 1;
 
     // log line taken
     if (log_pop) begin
@@ -349,6 +455,8 @@ module edg_replay_bench
     length  = COUNT_W'(replay_length);
     timeout = TIMEOUT_W'(replay_timeout);
     model.load(log);
+    if (!keep_victims) log.victim_stream(victims_coming);
+    first_grant_cycle = NOWHERE;
     start_pending = 1;
     release_count = NOWHERE;
     run_cycle();
@@ -405,7 +513,8 @@ module edg_replay_bench
     log.add_start();
     for (int i = 0; i < commits; i++) begin
       while (chance(skip_percent)) log.add_skip();
-      log.add_random_commit(pattern_host(pattern, i, first, second, run_host, run_left));
+      if (chance(eviction_percent)) log.add_random_eviction();
+      else log.add_random_commit(pattern_host(pattern, i, first, second, run_host, run_left));
     end
     if (with_stop) log.add_stop();
     log.add_stale_lines($urandom_range(4, 1));
@@ -477,7 +586,9 @@ module edg_replay_bench
   function automatic int stream_index(int position);
     int index = 0;
     for (int i = 0; i < position; i++) begin
-      if (log.records[i].kind == KIND_COMMIT && log.records[i].host == log.records[position].host) begin
+      if (log.records[i].kind == KIND_COMMIT && !is_eviction(
+              log.records[i]
+          ) && log.records[i].host == log.records[position].host) begin
         index++;
       end
     end
@@ -498,7 +609,30 @@ module edg_replay_bench
 
   function automatic int first_of_host(int host);
     foreach (log.records[i]) begin
-      if (log.records[i].kind == KIND_COMMIT && log.records[i].host == host) return i;
+      if (log.records[i].kind == KIND_COMMIT && !is_eviction(
+              log.records[i]
+          ) && log.records[i].host == host) begin
+        return i;
+      end
+    end
+    return NOWHERE;
+  endfunction
+
+  // index among the victims of the eviction record at a log position
+  function automatic int victim_index(int position);
+    int index = 0;
+    for (int i = 0; i < position; i++) if (is_eviction(log.records[i])) index++;
+    return index;
+  endfunction
+
+  // position of the n-th eviction record
+  function automatic int eviction_position(int n);
+    int count = 0;
+    foreach (log.records[i]) begin
+      if (is_eviction(log.records[i])) begin
+        if (count == n) return i;
+        count++;
+      end
     end
     return NOWHERE;
   endfunction
@@ -817,6 +951,101 @@ module edg_replay_bench
                 leading);
   endtask
 
+  // eviction records among the host commits, each matched against the oldest victim
+  task automatic eviction_run(string name, int commits, int percent, host_pattern_e pattern);
+    default_knobs();
+    eviction_percent = percent;
+    build_log(commits, pattern, 10, 1, 0, HOSTS - 1);
+    load_streams();
+    run_replay(commits, 0);
+    expect_done(name, commits);
+  endtask
+
+  // the oldest victim differs from an eviction record in its line or in its kind
+  task automatic eviction_mismatch(string name, bit kind_differs);
+    int position;
+    int index;
+    default_knobs();
+    eviction_percent = 30;
+    build_log(60, HOSTS_RANDOM, 10, 1);
+    load_streams();
+    index = $urandom_range(5, 2);
+    position = eviction_position(index);
+    log.victim_stream(victims_coming);
+    keep_victims = 1;
+    if (kind_differs) begin
+      log.records[position].cause = 1 - log.records[position].cause;
+    end else begin
+      log.records[position].line = log.records[position].line ^
+          (64'd1 << $urandom_range(POOL_LINE_BITS - 1, K));
+    end
+    run_replay(60, 0);
+    expect_divergence(name, CAUSE_MISMATCH, position);
+  endtask
+
+  // no victim is offered for an eviction record, so it times out with nothing observed
+  task automatic eviction_absent();
+    int position;
+    default_knobs();
+    eviction_percent = 30;
+    build_log(40, HOSTS_RANDOM, 10, 1);
+    load_streams();
+    position = eviction_position(3);
+    log.victim_stream(victims_coming);
+    while (victims_coming.size() > victim_index(position)) void'(victims_coming.pop_back());
+    keep_victims = 1;
+    run_replay(40, 25);
+    expect_divergence("eviction record, no victim", CAUSE_TIMEOUT, position);
+  endtask
+
+  // host 0 is fatal and inactive, which holds its own records and no eviction record
+  task automatic eviction_host_down();
+    int position;
+    default_knobs();
+    eviction_percent = 40;
+    position = NOWHERE;
+    for (
+        int tries = 0; tries < 50 && (position == NOWHERE || victim_index(position) == 0); tries++
+    ) begin
+      build_log(40, HOSTS_RANDOM, 10, 1);
+      position = first_of_host(0);
+    end
+    if (position == NOWHERE || victim_index(position) == 0) begin
+      fail("no log with an eviction record ahead of host 0's first record");
+    end
+    load_streams();
+    fatal_after[0] = 0;
+    inactive[0] = 1;
+    run_replay(40, 0);
+    expect_divergence("evictions with host 0 down", CAUSE_HOST, position);
+  endtask
+
+  // records and hosts are ready long before the replay walk ends
+  task automatic walk_wait(int delay, bit stop_only);
+    default_knobs();
+    arrive_percent = 100;
+    walk_delay = delay;
+    if (stop_only) begin
+      log = new(CHANNEL, K, HOSTS);
+      log.add_start();
+      log.add_stop();
+      log.add_stale_lines(2);
+    end else begin
+      eviction_percent = 20;
+      build_log(20, HOSTS_RANDOM, 0, 1);
+    end
+    load_streams();
+    run_replay(stop_only ? 5 : 20, 0);
+    expect_done($sformatf("walk of %0d cycles", delay), stop_only ? 0 : 20);
+    if (!stop_only && first_grant_cycle <= start_cycle + delay) begin
+      fail($sformatf(
+           "first grant %0d cycles after the start, walk ended after %0d",
+           first_grant_cycle - start_cycle,
+           delay
+           ));
+    end
+  endtask
+
   // random mix of everything, with the model deciding the outcome
   task automatic soak();
     int commits = $urandom_range(60, 1);
@@ -827,6 +1056,8 @@ module edg_replay_bench
     arrive_percent = $urandom_range(100, 5);
     line_delay_percent = $urandom_range(60);
     allow_percent = $urandom_range(100, 20);
+    eviction_percent = chance(50) ? $urandom_range(40) : 0;
+    victim_percent = $urandom_range(100, 5);
     build_log(commits, host_pattern_e'($urandom_range(3)), $urandom_range(40), with_stop,
               $urandom_range(HOSTS - 1), $urandom_range(HOSTS - 1));
     if (chance(15)) log.marked[$urandom_range(log.line_count()-1)] = 1;
@@ -837,7 +1068,11 @@ module edg_replay_bench
       0: begin
         int position = commit_position($urandom_range(commits - 1));
         int host = log.records[position].host;
-        stream[host][stream_index(position)].opcode = $urandom_range(7);
+        if (is_eviction(log.records[position])) begin
+          log.records[position].cause = $urandom_range(7);
+        end else begin
+          stream[host][stream_index(position)].opcode = $urandom_range(7);
+        end
       end
       1: begin
         int host = $urandom_range(HOSTS - 1);
@@ -920,11 +1155,27 @@ module edg_replay_bench
     matching_run("start after a marked line", 50, HOSTS_RUNS, 0, 1);
     repeat (SOAK_REPLAYS) soak();
     matching_run("start after the soak", 100, HOSTS_RUNS, 0, 1);
+    eviction_run("evictions among random hosts", 200, 25, HOSTS_RANDOM);
+    eviction_run("evictions among one host", 200, 50, HOSTS_SINGLE);
+    eviction_run("evictions only", 60, 100, HOSTS_RANDOM);
+    eviction_mismatch("eviction line mismatch", 0);
+    eviction_mismatch("eviction kind mismatch", 1);
+    eviction_absent();
+    eviction_host_down();
+    walk_wait(150, 0);
+    walk_wait(90, 1);
+    walk_wait(1, 0);
 
     foreach (model.failures[i]) fail(model.failures[i]);
     foreach (outcomes[name])
     $display("channel %0d: %0d replays ended with %s", CHANNEL, outcomes[name], name);
     if (outcomes.size() != 7) fail("some outcome of a replay was never reached");
+    $display(
+        "channel %0d: %0d eviction records granted, %0d judged mismatching, %0d walk victims evicted, %0d cycles waiting for the walk",
+        CHANNEL, model.evictions_granted, model.eviction_mismatches, walk_evictions,
+        model.walk_waits);
+    if (model.evictions_granted < 100 || model.eviction_mismatches == 0 || walk_evictions == 0)
+      fail("too few eviction records, eviction mismatches or walk victims");
     $display("channel %0d of %0d, %0d hosts: %0d model checks, %0d failures", CHANNEL,
              NUM_CHANNELS, NUM_HOSTS, model.checks, bench_failures);
     failures = bench_failures;

@@ -14,6 +14,9 @@ package edg_replay_model_pkg;
   // the step that stands for a marked log line, never a record type
   localparam int KIND_MARKED = 8;
 
+  // opcode of an eviction record, which names no host
+  localparam int OPCODE_EVICT = 7;
+
   // divergence causes
   localparam int CAUSE_MISMATCH = 0;
   localparam int CAUSE_TIMEOUT = 1;
@@ -42,6 +45,16 @@ package edg_replay_model_pkg;
     int              opcode;
     longint unsigned line;
   } request_t;
+
+  // a victim in the buffer, by its channel line and kind
+  typedef struct {
+    longint unsigned line;
+    bit              lost;
+  } victim_t;
+
+  function automatic bit is_eviction(log_record_t r);
+    return r.kind == KIND_COMMIT && r.opcode == OPCODE_EVICT;
+  endfunction
 
   function automatic longint unsigned line_mask();
     return (64'd1 << POOL_LINE_BITS) - 1;
@@ -171,7 +184,18 @@ package edg_replay_model_pkg;
     endfunction
 
     function void add_random_commit(int host);
-      add_commit(host, $urandom_range(2), random_pool_line());
+      add_commit(host, $urandom_range(6), random_pool_line());
+    endfunction
+
+    // an eviction record: opcode 7, host 0, tag 0 and the victim's kind in [5:3]
+    function void add_eviction(bit lost, longint unsigned pool_line);
+      add_commit(0, OPCODE_EVICT, pool_line);
+      records[$].tag   = 0;
+      records[$].cause = int'(lost);
+    endfunction
+
+    function void add_random_eviction();
+      add_eviction(1'($urandom), random_pool_line());
     endfunction
 
     function void add_gap(int lost);
@@ -260,9 +284,22 @@ package edg_replay_model_pkg;
       foreach (records[i]) begin
         request_t request;
         if (records[i].kind != KIND_COMMIT || records[i].host >= hosts) continue;
+        if (is_eviction(records[i])) continue;
         request.opcode = records[i].opcode;
         request.line   = channel_line_of(records[i].line, k);
         streams[records[i].host].push_back(request);
+      end
+    endfunction
+
+    // the victims that the eviction records name, in log order
+    function void victim_stream(output victim_t victims[$]);
+      victims.delete();
+      foreach (records[i]) begin
+        victim_t victim;
+        if (!is_eviction(records[i])) continue;
+        victim.line = channel_line_of(records[i].line, k);
+        victim.lost = records[i].cause[0];
+        victims.push_back(victim);
       end
     endfunction
   endclass
@@ -277,7 +314,12 @@ package edg_replay_model_pkg;
     int              host;
     int              opcode;
     longint unsigned line;
+    bit              lost;
     bit              grant;
+    bit              walk_done;
+    bit              offer_valid;
+    longint unsigned offer_line;
+    bit              offer_lost;
     bit              head_valid[MODEL_HOSTS];
     int              head_opcode[MODEL_HOSTS];
     longint unsigned head_line[MODEL_HOSTS];
@@ -321,6 +363,11 @@ package edg_replay_model_pkg;
     int last_grant_cycle;
     int grant_cycles[$];
     bit previous_valid;
+    bit eviction_granted;
+    int walk_end_cycle;
+    int walk_waits;
+    int evictions_granted;
+    int eviction_mismatches;
     int popped_cycle[int];
 
     // what has to follow
@@ -344,6 +391,9 @@ package edg_replay_model_pkg;
       this.k = k;
       this.hosts = hosts;
       checks = 0;
+      walk_waits = 0;
+      evictions_granted = 0;
+      eviction_mismatches = 0;
       phase = PHASE_IDLE;
       clear_outcome();
     endfunction
@@ -399,11 +449,13 @@ package edg_replay_model_pkg;
       return r;
     endfunction
 
-    // latest cycle the current record is at the gate, -1 while its line has not come
+    // latest cycle the current record is at the gate, -1 while its line has not come or the
+    // replay walk has not ended
     function int reach_cycle();
       int line = line_of_step(kept[position]);
       int reach = last_grant_cycle + 1;
-      if (!popped_cycle.exists(line)) return -1;
+      if (!popped_cycle.exists(line) || walk_end_cycle < 0) return -1;
+      if (walk_end_cycle + 1 > reach) reach = walk_end_cycle + 1;
       if (popped_cycle[line] + REACH_AFTER_POP > reach)
         reach = popped_cycle[line] + REACH_AFTER_POP;
       return reach;
@@ -448,7 +500,9 @@ package edg_replay_model_pkg;
       presented_cycles = 0;
       last_grant_cycle = cycle;
       grant_cycles.delete();
-      previous_valid = 0;
+      previous_valid   = 0;
+      eviction_granted = 0;
+      walk_end_cycle   = -1;
       popped_cycle.delete();
       done_due = 0;
       divergence_due = 0;
@@ -496,6 +550,13 @@ package edg_replay_model_pkg;
 
       if (c.pop) line_popped(c.line_index, cycle);
 
+      // nothing is presented until the replay walk of the channel has ended
+      if (phase == PHASE_RUN && walk_end_cycle < 0) begin
+        check(!c.valid && !c.diverge, cycle, "record or divergence before the replay walk ended");
+        walk_waits++;
+        if (c.walk_done) walk_end_cycle = cycle;
+      end
+
       // done
       if (phase == PHASE_DONE) begin
         check(c.done, cycle, "done fell without a start");
@@ -529,6 +590,8 @@ package edg_replay_model_pkg;
           r = current();
           check(r.kind == KIND_COMMIT, cycle, $sformatf(
                 "record %0d of type %0d presented", kept[position], r.kind));
+          check(!is_eviction(r) || c.lost == r.cause[0], cycle, $sformatf(
+                "eviction record %0d presented with kind %0d", kept[position], c.lost));
           check(c.host == r.host && c.opcode == r.opcode && c.line == channel_line_of(r.line, k),
                 cycle, $sformatf(
                 "presented host %0d opcode %0d line %0h, record %0d has %0d %0d %0h",
@@ -554,21 +617,36 @@ package edg_replay_model_pkg;
           check(cycle - grant_cycles[$] >= 2, cycle, "grants faster than half rate");
         end
         grant_cycles.push_back(cycle);
+        if (more_records() && is_eviction(current())) evictions_granted++;
+        eviction_granted = more_records() && is_eviction(current());
         granted++;
         position++;
         presented_cycles = 0;
         last_grant_cycle = cycle;
         next_record(cycle);
-      end else if (c.valid && more_records() && !divergence_due) begin
-        // divergence conditions of a record waiting at the gate
+      end else if (c.valid && more_records() && !divergence_due &&
+                   !(eviction_granted && is_eviction(
+              current()
+          ))) begin
+        // Divergence conditions of a record waiting at the gate. An eviction record is judged
+        // against the oldest victim, which names no host, and not in the cycle after an eviction
+        // grant, whose victim the offer then still shows.
         log_record_t r = current();
         int h = r.host;
-        bit head = (h < hosts) && c.head_valid[h];
-        bit mismatch = head && (c.head_opcode[h] != r.opcode || c.head_line[h] != channel_line_of(
+        bit eviction = is_eviction(r);
+        bit head = eviction ? c.offer_valid : (h < hosts) && c.head_valid[h];
+        int observed_opcode = eviction ? OPCODE_EVICT : c.head_opcode[h];
+        longint unsigned observed_line = eviction ? c.offer_line : c.head_line[h];
+        bit differs = eviction ? (c.offer_line != channel_line_of(
+            r.line, k
+        ) || int'(c.offer_lost) != r.cause) :
+            (c.head_opcode[h] != r.opcode || c.head_line[h] != channel_line_of(
             r.line, k
         ));
+        bit mismatch = head && differs;
         bit timeout = (c.timeout != 0) && (presented_cycles >= int'(c.timeout));
-        bit down = (h >= hosts) || c.fatal[h] || !c.host_active[h];
+        bit down = !eviction && ((h >= hosts) || c.fatal[h] || !c.host_active[h]);
+        if (eviction && mismatch) eviction_mismatches++;
         if (mismatch || timeout || down) begin
           divergence_due = 1;
           divergence_exact = 1;
@@ -580,14 +658,15 @@ package edg_replay_model_pkg;
               channel,
               r,
               head,
-              head ? c.head_opcode[h] : 0,
+              head ? observed_opcode : 0,
               head ? pool_line_of(
-                  channel, c.head_line[h], k) : 0
+                  channel, observed_line, k) : 0
           );
           done_due = 0;
         end
       end
       previous_valid = c.valid;
+      if (!c.grant) eviction_granted = 0;
 
       // divergence
       if (c.diverge) begin

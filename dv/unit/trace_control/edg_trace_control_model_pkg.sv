@@ -273,6 +273,9 @@ package edg_trace_control_model_pkg;
     logic extent_busy;
     logic trace_busy;
     logic channel_idle[MAX_CHANNELS];
+    bit walk_busy[MAX_CHANNELS];
+    bit victim_valid[MAX_CHANNELS];
+    int free_slots[MAX_CHANNELS][MAX_HOSTS];
     replay_channel_state_t channel_state[MAX_CHANNELS];
 
     // expected registered outputs of the current cycle
@@ -307,6 +310,12 @@ package edg_trace_control_model_pkg;
       idle = (base != 0) && (reserve != 0) && !extent_busy && !trace_busy && !status.active;
       for (int h = 0; h < num_hosts; h++) idle = idle && (outstanding[h] == 0);
       for (int c = 0; c < num_channels; c++) idle = idle && channel_idle[c];
+      // no walk runs or waits and no eviction is in flight, which a victim waiting for its
+      // eviction or a victim slot still taken shows
+      for (int c = 0; c < num_channels; c++) begin
+        idle = idle && !walk_busy[c] && !victim_valid[c];
+        for (int h = 0; h < num_hosts; h++) idle = idle && (free_slots[c][h] == 2);
+      end
       return idle;
     endfunction
 

@@ -19,27 +19,30 @@ module tb_edg_trace_control
   always #5 clk = !clk;
 
   // design under test
-  trace_config_t                                regs_trace_config;
-  trace_command_t                               regs_command;
-  logic                   [  POOL_EXTENT_W-1:0] regs_trace_base;
-  logic                   [TRACKER_COUNT_W-1:0] regs_log_reserve;
-  logic                   [         TIME_W-1:0] regs_time;
-  trace_status_t                                trace_regs_status;
-  logic                                         trace_regs_stopped;
-  trace_arm_t                                   trace_ingress_arm;
-  trace_trigger_t         [      NUM_HOSTS-1:0] ingress_trace_trigger;
-  trace_channel_command_t                       trace_channel_command;
-  trace_channel_state_t   [   NUM_CHANNELS-1:0] log_trace_state;
-  logic                                         trace_replay_busy;
-  replay_status_t                               replay_regs_status;
-  divergence_t                                  replay_regs_divergence;
-  logic                                         replay_regs_diverged;
-  logic                                         replay_regs_done;
-  host_state_t            [      NUM_HOSTS-1:0] ingress_replay_state;
-  logic                                         extent_replay_busy;
-  replay_command_t                              replay_channel_command;
-  replay_channel_state_t  [   NUM_CHANNELS-1:0] replay_control_state;
-  logic                                         replay_trace_active;
+  trace_config_t regs_trace_config;
+  trace_command_t regs_command;
+  logic [POOL_EXTENT_W-1:0] regs_trace_base;
+  logic [TRACKER_COUNT_W-1:0] regs_log_reserve;
+  logic [TIME_W-1:0] regs_time;
+  trace_status_t trace_regs_status;
+  logic trace_regs_stopped;
+  trace_arm_t trace_ingress_arm;
+  trace_trigger_t [NUM_HOSTS-1:0] ingress_trace_trigger;
+  trace_channel_command_t trace_channel_command;
+  trace_channel_state_t [NUM_CHANNELS-1:0] log_trace_state;
+  logic trace_replay_busy;
+  replay_status_t replay_regs_status;
+  divergence_t replay_regs_divergence;
+  logic replay_regs_diverged;
+  logic replay_regs_done;
+  host_state_t [NUM_HOSTS-1:0] ingress_replay_state;
+  logic extent_replay_busy;
+  replay_command_t replay_channel_command;
+  replay_channel_state_t [NUM_CHANNELS-1:0] replay_control_state;
+  logic replay_trace_active;
+  walk_status_t [NUM_CHANNELS-1:0] walk_status;
+  victim_offer_t [NUM_CHANNELS-1:0] victim_offer;
+  logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] victim_slots;
 
   edg_trace_control #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -66,22 +69,25 @@ module tb_edg_trace_control
       .NUM_HOSTS   (NUM_HOSTS),
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_replay (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .regs_replay_command_i    (regs_command),
-      .regs_replay_trace_base_i (regs_trace_base),
-      .regs_replay_log_reserve_i(regs_log_reserve),
-      .replay_regs_status_o     (replay_regs_status),
-      .replay_regs_divergence_o (replay_regs_divergence),
-      .replay_regs_diverged_o   (replay_regs_diverged),
-      .replay_regs_done_o       (replay_regs_done),
-      .ingress_replay_state_i   (ingress_replay_state),
-      .extent_replay_busy_i     (extent_replay_busy),
-      .trace_replay_busy_i      (trace_replay_busy),
-      .log_replay_state_i       (log_trace_state),
-      .replay_channel_command_o (replay_channel_command),
-      .replay_control_state_i   (replay_control_state),
-      .replay_trace_active_o    (replay_trace_active)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_replay_command_i      (regs_command),
+      .regs_replay_trace_base_i   (regs_trace_base),
+      .regs_replay_log_reserve_i  (regs_log_reserve),
+      .replay_regs_status_o       (replay_regs_status),
+      .replay_regs_divergence_o   (replay_regs_divergence),
+      .replay_regs_diverged_o     (replay_regs_diverged),
+      .replay_regs_done_o         (replay_regs_done),
+      .ingress_replay_state_i     (ingress_replay_state),
+      .extent_replay_busy_i       (extent_replay_busy),
+      .trace_replay_busy_i        (trace_replay_busy),
+      .log_replay_state_i         (log_trace_state),
+      .filter_replay_walk_status_i(walk_status),
+      .filter_replay_evict_i      (victim_offer),
+      .filter_replay_slots_i      (victim_slots),
+      .replay_channel_command_o   (replay_channel_command),
+      .replay_control_state_i     (replay_control_state),
+      .replay_trace_active_o      (replay_trace_active)
   );
 
   capture_model capture;
@@ -259,7 +265,12 @@ module tb_edg_trace_control
       replay.outstanding[h] = (h < NUM_HOSTS) ? ingress_replay_state[h].outstanding : '0;
     end
     for (int c = 0; c < MAX_CHANNELS; c++) begin
-      replay.channel_idle[c]  = (c < NUM_CHANNELS) ? log_trace_state[c].idle : 1'b1;
+      replay.channel_idle[c] = (c < NUM_CHANNELS) ? log_trace_state[c].idle : 1'b1;
+      replay.walk_busy[c]    = (c < NUM_CHANNELS) && walk_status[c].busy;
+      replay.victim_valid[c] = (c < NUM_CHANNELS) && victim_offer[c].valid;
+      for (int h = 0; h < MAX_HOSTS; h++) begin
+        replay.free_slots[c][h] = (c < NUM_CHANNELS && h < NUM_HOSTS) ? int'(victim_slots[c][h]) : 2;
+      end
       replay.channel_state[c] = (c < NUM_CHANNELS) ? replay_control_state[c] : '0;
     end
   endtask
@@ -563,6 +574,7 @@ module tb_edg_trace_control
     extent_replay_busy = 1'b0;
     regs_trace_base = 12'hE00;
     regs_log_reserve = TRACKER_COUNT_W'(33);
+    filters_idle();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       force_limit[c]   = 1'b0;
       force_region[c]  = 1'b0;
@@ -570,6 +582,35 @@ module tb_edg_trace_control
       channel_idle[c]  = 1'b1;
     end
     for (int h = 0; h < NUM_HOSTS; h++) outstanding[h] = '0;
+  endtask
+
+  // no walk, no victim and every victim slot free
+  task automatic filters_idle();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      walk_status[c]  = '0;
+      victim_offer[c] = '0;
+      for (int h = 0; h < NUM_HOSTS; h++) victim_slots[c][h] = VICTIM_COUNT_W'(VICTIM_SLOTS);
+    end
+  endtask
+
+  // one condition of the filters that must refuse a replay start
+  task automatic filters_busy(input int kind, input int channel, input int host);
+    filters_idle();
+    case (kind)
+      0:
+      walk_status[channel] = '{
+          busy: 1'b1,
+          reason: walk_reason_e'($urandom_range(4, 1)),
+          host: HOST_ID_W'(host)
+      };
+      1:
+      victim_offer[channel] = '{
+          valid: 1'b1,
+          line: {4'($urandom), 32'($urandom)},
+          lost: 1'($urandom)
+      };
+      default: victim_slots[channel][host] = VICTIM_COUNT_W'($urandom_range(VICTIM_SLOTS - 1));
+    endcase
   endtask
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_state
@@ -1164,6 +1205,19 @@ module tb_edg_trace_control
     step();
     if (!replay_regs_status.refused || replay_trace_active) fail("replay with a log command");
     channel_idle[NUM_CHANNELS-1] = 1'b1;
+    for (int kind = 0; kind < 3; kind++) begin
+      filters_busy(kind, $urandom_range(NUM_CHANNELS - 1), $urandom_range(NUM_HOSTS - 1));
+      replay_start();
+      step();
+      step();
+      if (!replay_regs_status.refused || replay_trace_active) begin
+        fail($sformatf(
+             "replay with a %s",
+             (kind == 0) ? "walk" : (kind == 1) ? "victim waiting" : "victim slot taken"
+             ));
+      end
+    end
+    filters_idle();
     regs_trace_base = '0;
     step();
     replay_start();
@@ -1302,6 +1356,11 @@ module tb_edg_trace_control
         extent_replay_busy = $urandom_range(3) == 0;
       end else if (roll < 30) begin
         channel_idle[$urandom_range(NUM_CHANNELS-1)] = $urandom_range(3) != 0;
+      end else if (roll < 32) begin
+        if ($urandom_range(1) == 0) filters_idle();
+        else
+          filters_busy($urandom_range(2), $urandom_range(NUM_CHANNELS - 1), $urandom_range(
+                       NUM_HOSTS - 1));
       end else if (roll < 31) begin
         regs_trace_base  = ($urandom_range(9) == 0) ? '0 : 12'hC00;
         regs_log_reserve = ($urandom_range(9) == 0) ? '0 : TRACKER_COUNT_W'(7);
@@ -1318,6 +1377,7 @@ module tb_edg_trace_control
     extent_replay_busy = 1'b0;
     for (int h = 0; h < NUM_HOSTS; h++) outstanding[h] = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) channel_idle[c] = 1'b1;
+    filters_idle();
     stop();
     replay_abort();
     step(5);
