@@ -4,10 +4,12 @@ SHELL := /bin/bash
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
-LARGE_PARAMS := NUM_HOSTS=8 NUM_CHANNELS=4 TRACKERS=192 LOG_RECORDS=8192
-SMALL_PARAMS := NUM_HOSTS=2 NUM_CHANNELS=1 TRACKERS=64 LOG_RECORDS=2048
-FORMAL_PARAMS := NUM_HOSTS=2 NUM_CHANNELS=2 TRACKERS=4 LOG_RECORDS=512
+LARGE_PARAMS := NUM_HOSTS=8 NUM_CHANNELS=4 TRACKERS=192 LOG_RECORDS=8192 FILTER_SETS=1024 FILTER_WAYS=8
+SMALL_PARAMS := NUM_HOSTS=2 NUM_CHANNELS=1 TRACKERS=64 LOG_RECORDS=2048 FILTER_SETS=256 FILTER_WAYS=4
+FORMAL_PARAMS := NUM_HOSTS=2 NUM_CHANNELS=2 TRACKERS=4 LOG_RECORDS=512 FILTER_SETS=2 FILTER_WAYS=2
 BUILDS := large small
+# the small build without the filter, which lint checks as well
+PLAIN_PARAMS := $(SMALL_PARAMS) COHERENT=0
 
 TB_C_SOURCES := $(wildcard dv/model/*.c)
 TEST_LIST := dv/tests/list.txt
@@ -19,7 +21,9 @@ UNIT_BENCHES := \
   arbiter:tb_edg_arbiter:rtl/edg.f,rtl/checkers.f,dv/unit/arbiter/tb.f \
   ingress:tb_edg_ingress:rtl/edg.f,rtl/checkers.f,dv/unit/ingress/tb.f \
   tracker:tb_edg_tracker:rtl/edg.f,rtl/checkers.f,dv/unit/tracker/tb.f \
+  filter:tb_edg_filter:rtl/edg.f,rtl/checkers.f,dv/unit/filter/tb.f \
   response:tb_edg_response:rtl/edg.f,rtl/checkers.f,dv/unit/tracker/tb_response.f \
+  tracker_ready:tb_edg_tracker_ready:rtl/edg.f,rtl/checkers.f,dv/unit/tracker/tb_ready.f \
   extent_table:tb_extent_table:rtl/edg.f,rtl/checkers.f,dv/unit/control/extent_table.f \
   qos:tb_qos:rtl/edg.f,rtl/checkers.f,dv/unit/control/qos.f \
   regs:tb_regs:rtl/edg.f,rtl/checkers.f,dv/unit/control/regs.f \
@@ -77,10 +81,12 @@ ci-step-coverage-runs: ci-step-coverage-testbench-large ci-step-coverage-testben
 
 lint: lint-verilator lint-slang
 
-# one pass per shipped build, so parameter-dependent widths are checked in both
+# one pass per shipped build, so parameter-dependent widths are checked in both, and one of the
+# small build without the filter
 lint-verilator:
-	@for build in large small; do \
+	@for build in large small plain; do \
 	  params="$(LARGE_PARAMS)"; [ $$build = small ] && params="$(SMALL_PARAMS)"; \
+	  [ $$build = plain ] && params="$(PLAIN_PARAMS)"; \
 	  echo "lint: verilator, $$build build"; \
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/edg.f --top-module edg_top \
 	    $$(for p in $$params; do echo -G$$p; done); \
@@ -91,8 +97,9 @@ lint-verilator:
 SLANG_WARNINGS := -Wextra -Wconversion -Werror -Wno-case-redundant-default -Wno-useless-cast
 
 lint-slang:
-	@for build in large small; do \
+	@for build in large small plain; do \
 	  params="$(LARGE_PARAMS)"; [ $$build = small ] && params="$(SMALL_PARAMS)"; \
+	  [ $$build = plain ] && params="$(PLAIN_PARAMS)"; \
 	  echo "lint: slang, $$build build"; \
 	  slang --quiet $(SLANG_WARNINGS) -f rtl/edg.f -f rtl/checkers.f --top edg_top \
 	    $$(for p in $$params; do echo -G$$p; done); \

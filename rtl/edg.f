@@ -9,9 +9,11 @@ rtl/edg_counter.sv
 rtl/edg_regs_host.sv
 rtl/edg_regs_channel.sv
 rtl/edg_regs_trace.sv
+rtl/edg_regs_filter.sv
 rtl/edg_regs.sv
 rtl/edg_extent_reverse.sv
 rtl/edg_extent_table.sv
+rtl/edg_ingress_snoop.sv
 rtl/edg_ingress_bank.sv
 rtl/edg_ingress_queue.sv
 rtl/edg_ingress.sv
@@ -23,11 +25,16 @@ rtl/edg_arbiter_dwrr.sv
 rtl/edg_arbiter.sv
 rtl/edg_hazard_list.sv
 rtl/edg_hazard.sv
+rtl/edg_filter_victims.sv
+rtl/edg_filter_walk.sv
+rtl/edg_filter.sv
 rtl/edg_tracker_entries.sv
 rtl/edg_tracker_queue.sv
 rtl/edg_tracker_issue.sv
 rtl/edg_tracker_complete.sv
 rtl/edg_tracker_ready.sv
+rtl/edg_tracker_slots.sv
+rtl/edg_tracker_snoop.sv
 rtl/edg_tracker.sv
 rtl/edg_response_host.sv
 rtl/edg_response.sv

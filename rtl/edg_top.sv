@@ -5,7 +5,9 @@ module edg_top
     parameter int unsigned NUM_CHANNELS = 4,
     parameter int unsigned TRACKERS = 192,
     parameter int unsigned LOG_RECORDS = 8192,
-    parameter bit COHERENT = 1'b1
+    parameter bit COHERENT = 1'b1,
+    parameter int unsigned FILTER_SETS = 1024,
+    parameter int unsigned FILTER_WAYS = 8
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -18,6 +20,7 @@ module edg_top
     input  logic [NUM_HOSTS-1:0][MASK_W-1:0]            host_pool_req_mask_i,
     input  logic [NUM_HOSTS-1:0][DATA_W-1:0]            host_pool_req_data_i,
     input  logic [NUM_HOSTS-1:0]                        host_pool_req_poison_i,
+    input  logic [NUM_HOSTS-1:0][SNOOP_ID_W-1:0]        host_pool_req_snoop_id_i,
     output logic [NUM_HOSTS-1:0]                        pool_host_read_credit_o,
     output logic [NUM_HOSTS-1:0]                        pool_host_write_credit_o,
     output logic [NUM_HOSTS-1:0]                        pool_host_rsp_valid_o,
@@ -26,6 +29,8 @@ module edg_top
     output logic [NUM_HOSTS-1:0][DATA_W-1:0]            pool_host_rsp_data_o,
     output logic [NUM_HOSTS-1:0]                        pool_host_rsp_poison_o,
     output logic [NUM_HOSTS-1:0][ERROR_W-1:0]           pool_host_rsp_error_o,
+    output logic [NUM_HOSTS-1:0][HOST_LINE_W-1:0]       pool_host_rsp_line_o,
+    output logic [NUM_HOSTS-1:0][SNOOP_ID_W-1:0]        pool_host_rsp_snoop_id_o,
     output logic [NUM_HOSTS-1:0][LOAD_CLASS_W-1:0]      pool_host_rsp_load_class_o,
     input  logic [NUM_HOSTS-1:0]                        host_pool_rsp_credit_i,
     input  logic [NUM_HOSTS-1:0]                        host_pool_link_up_i,
@@ -121,7 +126,16 @@ module edg_top
   extent_state_t extent_regs_state;
   logic extent_regs_done;
   extent_walk_t extent_filter_walk;
-  logic filter_extent_walk_done_q;
+  reverse_write_t extent_filter_reverse;
+
+  // snoop filters and walks
+  walk_done_t [NUM_CHANNELS-1:0] filter_walk_done;
+  walk_status_t [NUM_CHANNELS-1:0] filter_walk_status;
+  filter_event_t [NUM_CHANNELS-1:0] filter_regs_event;
+  victim_offer_t [NUM_CHANNELS-1:0] filter_evict;
+  logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] filter_slots;
+  logic [NUM_CHANNELS-1:0] arbiter_filter_capture_walk;
+  logic [NUM_HOSTS-1:0] ingress_filter_fatal_walk;
 
   // host side
   queue_head_t [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] ingress_arbiter_head;
@@ -137,6 +151,12 @@ module edg_top
   host_state_t [NUM_HOSTS-1:0] ingress_regs_state;
   logic [NUM_HOSTS-1:0] ingress_regs_request;
   host_event_t [NUM_HOSTS-1:0] response_regs_event;
+  answer_t [NUM_HOSTS-1:0] ingress_tracker_answer;
+  snoop_sent_t [NUM_HOSTS-1:0] response_ingress_snoop;
+  logic [NUM_CHANNELS-1:0][HOST_ID_W:0] response_regs_snoops;
+  logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] tracker_ingress_snoop_held;
+  logic [NUM_HOSTS-1:0] response_ingress_snoop_held;
+  logic [NUM_HOSTS-1:0] snoop_held;
 
   // qos
   logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] qos_arbiter_min_ok;
@@ -150,11 +170,12 @@ module edg_top
   // channel side
   grant_t [NUM_CHANNELS-1:0] arbiter_grant;
   wdata_read_t [NUM_CHANNELS-1:0] tracker_ingress_wdata_read;
-  epoch_done_t [NUM_CHANNELS-1:0][1:0] tracker_extent_done;
+  epoch_done_t [NUM_CHANNELS-1:0][COMPLETE_PORTS-1:0] tracker_extent_done;
   response_t [NUM_CHANNELS-1:0] tracker_response;
   logic [NUM_CHANNELS-1:0][HOST_ID_W-1:0] tracker_response_host;
   logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] response_tracker_credit;
   channel_event_t [NUM_CHANNELS-1:0] tracker_regs_event;
+  coherent_event_t [NUM_CHANNELS-1:0] tracker_regs_coherent;
 
   edg_reset_sync u_reset_sync (
       .clk       (clk),
@@ -174,7 +195,8 @@ module edg_top
       .NUM_HOSTS   (NUM_HOSTS),
       .NUM_CHANNELS(NUM_CHANNELS),
       .TRACKERS    (TRACKERS),
-      .LOG_RECORDS (LOG_RECORDS)
+      .LOG_RECORDS (LOG_RECORDS),
+      .COHERENT    (COHERENT)
   ) u_regs (
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
@@ -212,6 +234,10 @@ module edg_top
       .ingress_regs_request_i     (ingress_regs_request),
       .response_regs_event_i      (response_regs_event),
       .tracker_regs_event_i       (tracker_regs_event),
+      .filter_regs_walk_status_i  (filter_walk_status),
+      .filter_regs_event_i        (filter_regs_event),
+      .response_regs_snoops_i     (response_regs_snoops),
+      .tracker_regs_coherent_i    (tracker_regs_coherent),
       .pool_irq_o                 (pool_irq_o)
   );
 
@@ -231,19 +257,14 @@ module edg_top
       .extent_init_done_o            (extent_init_done),
       .tracker_extent_done_i         (tracker_extent_done),
       .extent_filter_walk_o          (extent_filter_walk),
-      .filter_extent_walk_done_i     (filter_extent_walk_done_q),
+      .filter_extent_walk_done_i     (filter_walk_done),
+      .extent_filter_reverse_o       (extent_filter_reverse),
       .regs_extent_command_valid_i   (regs_extent_command_valid),
       .regs_extent_command_i         (regs_extent_command),
       .regs_extent_trace_base_i      (regs_config.trace_base),
       .extent_regs_state_o           (extent_regs_state),
       .extent_regs_done_o            (extent_regs_done)
   );
-
-  // stands in for the snoop filters' walk, which answers the cycle after its request
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) filter_extent_walk_done_q <= 1'b0;
-    else filter_extent_walk_done_q <= extent_filter_walk.valid;
-  end
 
   edg_trace_control #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -282,6 +303,9 @@ module edg_top
       .ingress_replay_state_i   (ingress_regs_state),
       .extent_replay_busy_i     (extent_regs_state.busy),
       .trace_replay_busy_i      (trace_replay_busy),
+      .filter_replay_walk_status_i(filter_walk_status),
+      .filter_replay_evict_i    (filter_evict),
+      .filter_replay_slots_i    (filter_slots),
       .log_replay_state_i       (log_trace_state),
       .replay_channel_command_o (replay_channel_command),
       .replay_control_state_i   (replay_control_state),
@@ -300,7 +324,9 @@ module edg_top
 
     edg_ingress #(
         .NUM_CHANNELS(NUM_CHANNELS),
-        .HOST_ID     (h)
+        .HOST_ID     (h),
+        .TRACKERS    (TRACKERS),
+        .COHERENT    (COHERENT)
     ) u_ingress (
         .clk                              (clk),
         .rst_n                            (rst_sync_n),
@@ -311,6 +337,7 @@ module edg_top
         .host_pool_req_mask_i             (host_pool_req_mask_i[h]),
         .host_pool_req_data_i             (host_pool_req_data_i[h]),
         .host_pool_req_poison_i           (host_pool_req_poison_i[h]),
+        .host_pool_req_snoop_id_i         (host_pool_req_snoop_id_i[h]),
         .pool_host_read_credit_o          (pool_host_read_credit_o[h]),
         .pool_host_write_credit_o         (pool_host_write_credit_o[h]),
         .host_pool_link_up_i              (host_pool_link_up_i[h]),
@@ -340,8 +367,20 @@ module edg_top
         .ingress_fatal_o                  (ingress_fatal[h]),
         .ingress_qos_backpressed_o        (ingress_qos_backpressed[h]),
         .ingress_regs_state_o             (ingress_regs_state[h]),
-        .ingress_regs_request_o           (ingress_regs_request[h])
+        .ingress_regs_request_o           (ingress_regs_request[h]),
+        .response_ingress_snoop_i         (response_ingress_snoop[h]),
+        .ingress_tracker_answer_o         (ingress_tracker_answer[h]),
+        .regs_ingress_snoop_timeout_i     (regs_config.snoop_timeout),
+        .ingress_filter_fatal_walk_o      (ingress_filter_fatal_walk[h]),
+        .filter_ingress_walk_done_i       (filter_walk_done),
+        .response_ingress_snoop_held_i    (snoop_held[h])
     );
+  end
+
+  // snoops to a host still queued on any channel or staged
+  always_comb begin
+    snoop_held = response_ingress_snoop_held;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) snoop_held |= tracker_ingress_snoop_held[c];
   end
 
   edg_qos #(
@@ -368,11 +407,21 @@ module edg_top
     logic [TRACKER_ID_W-1:0] tracker_arbiter_free_entry;
     logic arbiter_tracker_alloc;
     logic [REQUESTER_ID_W-1:0] arbiter_tracker_alloc_requester;
-    logic [1:0] tracker_arbiter_second_done;
+    logic [COMPLETE_PORTS-1:0] tracker_arbiter_second_done;
     logic hazard_arbiter_ready;
     issue_t hazard_tracker_issue;
+    complete_t hazard_tracker_release;
     logic tracker_hazard_issue_ready;
-    complete_t [1:0] tracker_hazard_complete;
+    complete_t [COMPLETE_PORTS-1:0] tracker_hazard_complete;
+    filter_plan_t filter_tracker_plan;
+    logic [NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] filter_arbiter_slots;
+    walk_slot_t filter_arbiter_walk;
+    complete_t tracker_filter_evicted;
+    logic tracker_arbiter_evict_entry_ok;
+    answer_t [NUM_HOSTS-1:0] channel_answer;
+    logic replay_arbiter_lost;
+
+    assign filter_slots[c] = filter_arbiter_slots;
     logic arbiter_log_grant;
     logic arbiter_replay_grant;
     logic [SEQ_W-1:0] arbiter_log_next_seq;
@@ -399,11 +448,84 @@ module edg_top
       assign channel_head[h]           = ingress_arbiter_head[h][c];
       assign arbiter_ingress_pop[h][c] = channel_pop[h];
       assign channel_wdata[h]          = ingress_tracker_wdata[h][c];
+
+      always_comb begin
+        channel_answer[h] = ingress_tracker_answer[h];
+        channel_answer[h].valid = ingress_tracker_answer[h].valid &&
+            (ingress_tracker_answer[h].channel == CHANNEL_ID_W'(c));
+      end
+    end
+
+    if (COHERENT) begin : g_filter
+      walk_start_t walk_start;
+
+      always_comb begin
+        walk_start                  = '0;
+        walk_start.coherent_release = extent_filter_walk.valid;
+        walk_start.extent           = extent_filter_walk.pool_extent;
+        walk_start.fatal            = MAX_HOSTS'(ingress_filter_fatal_walk);
+        walk_start.capture          = arbiter_filter_capture_walk[c];
+        walk_start.replay           = replay_channel_command.start;
+      end
+
+      edg_filter #(
+          .NUM_HOSTS   (NUM_HOSTS),
+          .NUM_CHANNELS(NUM_CHANNELS),
+          .CHANNEL     (c),
+          .TRACKERS    (TRACKERS),
+          .FILTER_SETS (FILTER_SETS),
+          .FILTER_WAYS (FILTER_WAYS)
+      ) u_filter (
+          .clk                     (clk),
+          .rst_n                   (rst_sync_n),
+          .arbiter_filter_grant_i  (arbiter_grant[c]),
+          .ingress_filter_fatal_i  (ingress_fatal),
+          .walk_filter_start_i     (walk_start),
+          .replay_filter_active_i  (replay_regs_status.active),
+          .tracker_filter_evicted_i(tracker_filter_evicted),
+          .extent_filter_reverse_i (extent_filter_reverse),
+          .filter_arbiter_slots_o  (filter_arbiter_slots),
+          .filter_arbiter_evict_o  (filter_evict[c]),
+          .filter_arbiter_walk_o   (filter_arbiter_walk),
+          .filter_tracker_plan_o   (filter_tracker_plan),
+          .filter_walk_done_o      (filter_walk_done[c]),
+          .filter_walk_status_o    (filter_walk_status[c]),
+          .filter_regs_event_o     (filter_regs_event[c])
+      );
+    end else begin : g_no_filter
+      // without the filter a capture or replay start walk ends in the next cycle
+      walk_done_t walk_done_q;
+
+      always_ff @(posedge clk or negedge rst_sync_n) begin
+        if (!rst_sync_n) begin
+          walk_done_q <= '0;
+        end else begin
+          walk_done_q.valid  <= arbiter_filter_capture_walk[c] || replay_channel_command.start;
+          walk_done_q.reason <= arbiter_filter_capture_walk[c] ? WALK_CAPTURE : WALK_REPLAY;
+          walk_done_q.host   <= '0;
+        end
+      end
+
+      // the walk requests and the reverse index have no filter to go to
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_walk;
+      assign unused_walk = ^{extent_filter_walk, extent_filter_reverse, ingress_filter_fatal_walk,
+                             tracker_filter_evicted};
+      // verilator lint_on UNUSEDSIGNAL
+
+      assign filter_tracker_plan     = '0;
+      assign filter_arbiter_slots    = '{default: VICTIM_COUNT_W'(VICTIM_SLOTS)};
+      assign filter_evict[c]         = '0;
+      assign filter_arbiter_walk     = '0;
+      assign filter_walk_done[c]     = walk_done_q;
+      assign filter_walk_status[c]   = '0;
+      assign filter_regs_event[c]    = '0;
     end
 
     edg_arbiter #(
         .NUM_HOSTS(NUM_HOSTS),
-        .TRACKERS (TRACKERS)
+        .TRACKERS (TRACKERS),
+        .COHERENT (COHERENT)
     ) u_arbiter (
         .clk                              (clk),
         .rst_n                            (rst_sync_n),
@@ -436,7 +558,14 @@ module edg_top
         .arbiter_log_next_seq_o           (arbiter_log_next_seq),
         .arbiter_tracker_alloc_o          (arbiter_tracker_alloc),
         .arbiter_tracker_alloc_requester_o(arbiter_tracker_alloc_requester),
-        .arbiter_grant_o                  (arbiter_grant[c])
+        .arbiter_grant_o                  (arbiter_grant[c]),
+        .filter_arbiter_slots_i           (filter_arbiter_slots),
+        .filter_arbiter_evict_i           (filter_evict[c]),
+        .filter_arbiter_walk_i            (filter_arbiter_walk),
+        .tracker_arbiter_evict_entry_ok_i (tracker_arbiter_evict_entry_ok),
+        .replay_arbiter_lost_i            (replay_arbiter_lost),
+        .arbiter_filter_capture_walk_o    (arbiter_filter_capture_walk[c]),
+        .filter_arbiter_walk_done_i       (filter_walk_done[c])
     );
 
     edg_hazard #(
@@ -448,12 +577,16 @@ module edg_top
         .tracker_hazard_complete_i   (tracker_hazard_complete),
         .hazard_tracker_issue_o      (hazard_tracker_issue),
         .tracker_hazard_issue_ready_i(tracker_hazard_issue_ready),
+        .hazard_tracker_release_o    (hazard_tracker_release),
         .hazard_arbiter_ready_o      (hazard_arbiter_ready)
     );
 
     edg_tracker #(
-        .NUM_HOSTS(NUM_HOSTS),
-        .TRACKERS (TRACKERS)
+        .NUM_HOSTS   (NUM_HOSTS),
+        .NUM_CHANNELS(NUM_CHANNELS),
+        .CHANNEL     (c),
+        .TRACKERS    (TRACKERS),
+        .COHERENT    (COHERENT)
     ) u_tracker (
         .clk                              (clk),
         .rst_n                            (rst_sync_n),
@@ -468,6 +601,7 @@ module edg_top
         .arbiter_tracker_grant_i          (arbiter_grant[c]),
         .tracker_arbiter_second_done_o    (tracker_arbiter_second_done),
         .hazard_tracker_issue_i           (hazard_tracker_issue),
+        .hazard_tracker_release_i         (hazard_tracker_release),
         .tracker_hazard_issue_ready_o     (tracker_hazard_issue_ready),
         .tracker_hazard_complete_o        (tracker_hazard_complete),
         .tracker_extent_done_o            (tracker_extent_done[c]),
@@ -513,7 +647,15 @@ module edg_top
         .tracker_response_o               (tracker_response[c]),
         .tracker_response_host_o          (tracker_response_host[c]),
         .response_tracker_credit_i        (response_tracker_credit[c]),
-        .tracker_regs_event_o             (tracker_regs_event[c])
+        .tracker_regs_event_o             (tracker_regs_event[c]),
+        .filter_tracker_plan_i            (filter_tracker_plan),
+        .ingress_tracker_answer_i         (channel_answer),
+        .ingress_tracker_fatal_i          (ingress_fatal),
+        .regs_tracker_evict_reserve_i     (regs_config.evict_reserve),
+        .tracker_arbiter_evict_entry_ok_o (tracker_arbiter_evict_entry_ok),
+        .tracker_filter_evicted_o         (tracker_filter_evicted),
+        .tracker_regs_coherent_o          (tracker_regs_coherent[c]),
+        .tracker_ingress_snoop_held_o     (tracker_ingress_snoop_held[c])
     );
 
     edg_trace_logger #(
@@ -571,13 +713,17 @@ module edg_top
         .replay_arbiter_host_o     (replay_arbiter_host),
         .replay_arbiter_opcode_o   (replay_arbiter_opcode),
         .replay_arbiter_line_o     (replay_arbiter_line),
-        .arbiter_replay_grant_i    (arbiter_replay_grant)
+        .arbiter_replay_grant_i    (arbiter_replay_grant),
+        .replay_arbiter_lost_o     (replay_arbiter_lost),
+        .filter_replay_evict_i     (filter_evict[c]),
+        .filter_replay_walk_done_i (filter_walk_done[c])
     );
   end
 
   edg_response #(
       .NUM_HOSTS   (NUM_HOSTS),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .COHERENT    (COHERENT)
   ) u_response (
       .clk                               (clk),
       .rst_n                             (rst_sync_n),
@@ -601,6 +747,11 @@ module edg_top
       .pool_host_rsp_poison_o            (pool_host_rsp_poison_o),
       .pool_host_rsp_error_o             (pool_host_rsp_error_o),
       .pool_host_rsp_load_class_o        (pool_host_rsp_load_class_o),
+      .pool_host_rsp_line_o              (pool_host_rsp_line_o),
+      .pool_host_rsp_snoop_id_o          (pool_host_rsp_snoop_id_o),
+      .response_ingress_snoop_o          (response_ingress_snoop),
+      .response_regs_snoops_o            (response_regs_snoops),
+      .response_ingress_snoop_held_o     (response_ingress_snoop_held),
       .response_regs_event_o             (response_regs_event)
   );
 

@@ -5,7 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*/edg_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/edg_ram_asap7_pkg.sv"
 // the synchronizer's last stage is the reset of the whole block, so it is both data and reset
 lint_off -rule SYNCASYNCNET -file "*/edg_reset_sync.sv"
-// the snoop filters that take the walk's pool extent are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/edg_top.sv" -match "*extent_filter_walk*"
-// the ingress reads the coherent flag only once it decodes the coherent opcodes
-lint_off -rule UNUSEDSIGNAL -file "*/edg_ingress.sv" -match "*map_entry_i3*"
