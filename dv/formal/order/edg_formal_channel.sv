@@ -3,6 +3,7 @@ module edg_formal_channel
 #(
     parameter  int unsigned NUM_HOSTS = 2,
     parameter  int unsigned TRACKERS  = 4,
+    parameter  bit          COHERENT  = 1'b1,
     localparam int unsigned ENTRY_W   = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
 ) (
     input logic clk,
@@ -14,14 +15,17 @@ module edg_formal_channel
     input  grant_t                                        grant_i,
     output logic                   [     NUM_HOSTS-1:0]   entry_ok_o,
     output logic                                          log_entry_ok_o,
+    output logic                                          evict_entry_ok_o,
     output logic                   [  TRACKER_ID_W-1:0]   free_entry_o,
     output logic                                          hazard_ready_o,
-    output logic                   [               1:0]   second_done_o,
-    output complete_t              [               1:0]   complete_o,
-    output epoch_done_t            [               1:0]   extent_done_o,
+    output logic                   [COMPLETE_PORTS-1:0]   second_done_o,
+    output complete_t              [COMPLETE_PORTS-1:0]   complete_o,
+    output epoch_done_t            [COMPLETE_PORTS-1:0]   extent_done_o,
     input  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0]     reserve_i,
     input  logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0]     cap_i,
     input  logic                   [TRACKER_COUNT_W-1:0]  log_reserve_i,
+    input  logic                   [TRACKER_COUNT_W-1:0]  evict_reserve_i,
+    input  logic                   [     NUM_HOSTS-1:0]   fatal_i,
 
     // write data from the host banks
     output wdata_read_t                                   wdata_read_o,
@@ -30,6 +34,7 @@ module edg_formal_channel
     // responses toward staging
     output response_t                                     response_o,
     output logic                   [     HOST_ID_W-1:0]   response_host_o,
+    output logic                   [     NUM_HOSTS-1:0]   snoop_held_o,
     input  logic                   [     NUM_HOSTS-1:0]   response_credit_i,
 
     // memory slave
@@ -61,6 +66,7 @@ module edg_formal_channel
 
   // units
   issue_t hazard_issue;
+  complete_t hazard_release;
   logic tracker_issue_ready;
   logic awvalid;
   logic [TRACKER_ID_W-1:0] awid;
@@ -79,27 +85,37 @@ module edg_formal_channel
       .tracker_hazard_complete_i   (complete_o),
       .hazard_tracker_issue_o      (hazard_issue),
       .tracker_hazard_issue_ready_i(tracker_issue_ready),
+      .hazard_tracker_release_o    (hazard_release),
       .hazard_arbiter_ready_o      (hazard_ready_o)
   );
 
+  // No plan and no answer ever arrive, and the harnesses grant no coherent command and no
+  // eviction. With COHERENT set the snoop sequencer is built but holds no entry (see the lemmas
+  // below), so these proofs leave out every coherent command and its snoops.
   // verilator lint_off PINCONNECTEMPTY
   edg_tracker #(
-      .NUM_HOSTS(NUM_HOSTS),
-      .TRACKERS (TRACKERS)
+      .NUM_HOSTS   (NUM_HOSTS),
+      .TRACKERS    (TRACKERS),
+      .COHERENT    (COHERENT),
+      .NUM_CHANNELS(1),
+      .CHANNEL     (0)
   ) u_tracker (
       .clk                              (clk),
       .rst_n                            (rst_n),
       .regs_tracker_reserve_i           (reserve_i),
       .regs_tracker_cap_i               (cap_i),
       .regs_tracker_log_reserve_i       (log_reserve_i),
+      .regs_tracker_evict_reserve_i     (evict_reserve_i),
       .tracker_arbiter_entry_ok_o       (entry_ok_o),
       .tracker_arbiter_log_entry_ok_o   (log_entry_ok_o),
+      .tracker_arbiter_evict_entry_ok_o (evict_entry_ok_o),
       .tracker_arbiter_free_entry_o     (free_entry_o),
       .arbiter_tracker_alloc_i          (alloc_i),
       .arbiter_tracker_alloc_requester_i(alloc_requester_i),
       .arbiter_tracker_grant_i          (grant_i),
       .tracker_arbiter_second_done_o    (second_done_o),
       .hazard_tracker_issue_i           (hazard_issue),
+      .hazard_tracker_release_i         (hazard_release),
       .tracker_hazard_issue_ready_o     (tracker_issue_ready),
       .tracker_hazard_complete_o        (complete_o),
       .tracker_extent_done_o            (extent_done_o),
@@ -144,8 +160,14 @@ module edg_formal_channel
       .mem_pool_ruser_i                 (mem_ruser_i),
       .tracker_response_o               (response_o),
       .tracker_response_host_o          (response_host_o),
+      .tracker_ingress_snoop_held_o     (snoop_held_o),
       .response_tracker_credit_i        (response_credit_i),
-      .tracker_regs_event_o             ()
+      .tracker_regs_event_o             (),
+      .filter_tracker_plan_i            ('0),
+      .ingress_tracker_answer_i         ('0),
+      .ingress_tracker_fatal_i          (fatal_i),
+      .tracker_filter_evicted_o         (),
+      .tracker_regs_coherent_o          ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -328,10 +350,12 @@ module edg_formal_channel
     for (int unsigned e = 0; e < TRACKERS; e++) begin
       live[e] = (phase_q[e] != PHASE_FREE) && (phase_q[e] != PHASE_GRANT);
       hazard_live[e] = (phase_q[e] >= PHASE_HAZARD) && (phase_q[e] <= PHASE_BEAT);
-      complete_hit[e] = (complete_o[0].valid && (complete_o[0].entry == TRACKER_ID_W'(e))) ||
-          (complete_o[1].valid && (complete_o[1].entry == TRACKER_ID_W'(e)));
-      woken[e] = (u_hazard.woken_valid_q[0] && (u_hazard.woken_entry_q[0] == ENTRY_W'(e))) ||
-          (u_hazard.woken_valid_q[1] && (u_hazard.woken_entry_q[1] == ENTRY_W'(e)));
+      complete_hit[e] = 1'b0;
+      woken[e] = 1'b0;
+      for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
+        if (complete_o[k].valid && (complete_o[k].entry == TRACKER_ID_W'(e))) complete_hit[e] = 1'b1;
+        if (u_hazard.woken_valid_q[k] && (u_hazard.woken_entry_q[k] == ENTRY_W'(e))) woken[e] = 1'b1;
+      end
     end
     successor_of_any = '0;
     for (int unsigned a = 0; a < TRACKERS; a++) begin
@@ -495,12 +519,15 @@ module edg_formal_channel
           `EDG_CHANNEL_LEMMA (u_tracker.u_entries.entry_q[e].requester == requester_q[e]);
           `EDG_CHANNEL_LEMMA (u_tracker.u_entries.entry_q[e].tag == tag_q[e]);
           `EDG_CHANNEL_LEMMA ((u_tracker.u_entries.entry_q[e].opcode != OP_RD) == write_q[e]);
+          `EDG_CHANNEL_LEMMA (u_tracker.u_entries.entry_q[e].opcode inside {OP_RD, OP_WR, OP_WRM});
           `EDG_CHANNEL_LEMMA (requester_q[e] <= LOG_REQUESTER);
           `EDG_CHANNEL_LEMMA (!strict_q[e] || (requester_q[e] < LOG_REQUESTER));
         end
         if (phase_q[e] == PHASE_GRANT) begin
           `EDG_CHANNEL_LEMMA (grant_i.requester <= LOG_REQUESTER);
           `EDG_CHANNEL_LEMMA (!grant_i.strict || (grant_i.requester < LOG_REQUESTER));
+          `EDG_CHANNEL_LEMMA (grant_i.header.opcode inside {OP_RD, OP_WR, OP_WRM});
+          `EDG_CHANNEL_LEMMA (!grant_i.header.coherent);
         end
         if (phase_q[e] == PHASE_H2) begin
           `EDG_CHANNEL_LEMMA (u_hazard.request_h2_line_q == line_q[e]);
@@ -515,6 +542,57 @@ module edg_formal_channel
         if (phase_q[e] == PHASE_STAGE2) begin
           `EDG_CHANNEL_LEMMA (u_tracker.u_issue.stage_q[2].write == write_q[e]);
           `EDG_CHANNEL_LEMMA (u_tracker.u_issue.stage_q[2].line == line_q[e]);
+        end
+      end
+    end
+  end
+
+  // lemmas: without the filter no command is coherent, so the plan stage, the quiet completion
+  // and the snoop queues stay empty
+  always_comb begin
+    if (rst_n) begin
+      `EDG_CHANNEL_LEMMA (!u_hazard.request_h2_coherent_q);
+      `EDG_CHANNEL_LEMMA (!u_hazard.plan_h3_valid_q && !u_hazard.plan_h3_strict_q);
+      `EDG_CHANNEL_LEMMA (!u_hazard.woken_valid_q[COMPLETE_QUIET]);
+      `EDG_CHANNEL_LEMMA (u_tracker.u_complete.failed_q == '0);
+      `EDG_CHANNEL_LEMMA (!u_tracker.u_complete.quiet2_valid_q && !u_tracker.u_complete.quiet2_second_q);
+      `EDG_CHANNEL_LEMMA (!u_tracker.u_ready.move1_snoop_q);
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        `EDG_CHANNEL_LEMMA (u_tracker.u_ready.snoop_count[h] == '0);
+      end
+      for (int unsigned side = 0; side < 2; side++) begin
+        if (u_tracker.u_complete.done2_valid_q[side]) begin
+          `EDG_CHANNEL_LEMMA (!u_tracker.u_complete.done2_q[side].is_eviction);
+        end
+      end
+    end
+  end
+
+  // lemmas: with no coherent grant, plan or answer the snoop sequencer holds no entry, so every
+  // command passes it directly
+  if (COHERENT) begin : g_snoop_idle
+    always_comb begin
+      if (rst_n) begin
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.coherent_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.eviction_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.quiet_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.stale_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.parked_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.out_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.finished_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.slot_need_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.u_slots.wait_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.u_slots.held_q == '0);
+        `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.command_ready_q == '0);
+        `EDG_CHANNEL_LEMMA (!u_tracker.g_snoop.u_snoop.command_valid_q);
+        `EDG_CHANNEL_LEMMA (!u_tracker.g_snoop.u_snoop.quiet_accept_q);
+        for (int unsigned e = 0; e < TRACKERS; e++) begin
+          if (live[e]) `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.kind_q[e] == COMMAND_OWN);
+        end
+        for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+          `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.to_push_q[h] == '0);
+          `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.pending_q[h] == '0);
+          `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.u_slots.busy_q[h] == '0);
         end
       end
     end
@@ -591,8 +669,12 @@ module edg_formal_channel
   // lemmas: hazard cam and issue lists
   always_comb begin
     if (rst_n) begin
-      `EDG_CHANNEL_LEMMA (!(u_hazard.woken_valid_q[0] && u_hazard.woken_valid_q[1] &&
-                (u_hazard.woken_entry_q[0] == u_hazard.woken_entry_q[1])));
+      for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
+        for (int unsigned j = k + 1; j < COMPLETE_PORTS; j++) begin
+          `EDG_CHANNEL_LEMMA (!(u_hazard.woken_valid_q[k] && u_hazard.woken_valid_q[j] &&
+                    (u_hazard.woken_entry_q[k] == u_hazard.woken_entry_q[j])));
+        end
+      end
       `EDG_CHANNEL_LEMMA (u_hazard.u_order_list.valid_q == (order_count != '0));
       `EDG_CHANNEL_LEMMA (u_hazard.u_wake_list.valid_q == (wake_count != '0));
       `EDG_CHANNEL_LEMMA (u_hazard.u_order_list.count_q <= TRACKER_COUNT_W'(TRACKERS));

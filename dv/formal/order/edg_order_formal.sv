@@ -3,6 +3,7 @@ module edg_order_formal
 #(
     parameter  int unsigned NUM_HOSTS = 2,
     parameter  int unsigned TRACKERS  = 4,
+    parameter  bit          COHERENT  = 1'b1,
     localparam int unsigned ENTRY_W   = (TRACKERS > 1) ? $clog2(TRACKERS) : 1
 ) (
     input logic clk,
@@ -39,7 +40,9 @@ module edg_order_formal
     // configuration, free in every cycle
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] reserve_i,
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] cap_i,
-    input logic [TRACKER_COUNT_W-1:0]                log_reserve_i
+    input logic [TRACKER_COUNT_W-1:0]                log_reserve_i,
+    input logic [TRACKER_COUNT_W-1:0]                evict_reserve_i,
+    input logic [NUM_HOSTS-1:0]                      fatal_i
 );
 
   localparam logic [REQUESTER_ID_W-1:0] LOG_REQUESTER = REQUESTER_ID_W'(NUM_HOSTS);
@@ -60,7 +63,7 @@ module edg_order_formal
 
   // hazard unit and tracker of one channel
   grant_t grant_q;
-  complete_t [1:0] complete;
+  complete_t [COMPLETE_PORTS-1:0] complete;
   logic hazard_ready;
   logic [NUM_HOSTS-1:0] entry_ok;
   logic log_entry_ok;
@@ -77,10 +80,16 @@ module edg_order_formal
   logic r_take;
   logic b_take;
 
+  // With COHERENT set the tracker is built as with the filter, but no grant below is coherent
+  // or an eviction and no plan or answer arrives, so the order of coherent commits and their
+  // snoops is not proved here. The proof shows that the snoop sequencer leaves every other
+  // command in order. The build without the filter is proved too, because the tag proof takes
+  // its channel lemmas as given.
   // verilator lint_off PINCONNECTEMPTY
   edg_formal_channel #(
       .NUM_HOSTS(NUM_HOSTS),
-      .TRACKERS (TRACKERS)
+      .TRACKERS (TRACKERS),
+      .COHERENT (COHERENT)
   ) u_channel (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -89,6 +98,7 @@ module edg_order_formal
       .grant_i          (grant_q),
       .entry_ok_o       (entry_ok),
       .log_entry_ok_o   (log_entry_ok),
+      .evict_entry_ok_o (),
       .free_entry_o     (free_entry),
       .hazard_ready_o   (hazard_ready),
       .second_done_o    (),
@@ -97,10 +107,13 @@ module edg_order_formal
       .reserve_i        (reserve_i),
       .cap_i            (cap_i),
       .log_reserve_i    (log_reserve_i),
+      .evict_reserve_i  (evict_reserve_i),
+      .fatal_i          (fatal_i),
       .wdata_read_o     (),
       .wdata_i          ('0),
       .response_o       (response),
       .response_host_o  (response_host),
+      .snoop_held_o     (),
       .response_credit_i(staging_credit_q),
       .mem_awready_i    (mem_awready_i),
       .mem_wready_i     (mem_wready_i),
@@ -138,6 +151,7 @@ module edg_order_formal
 
   always_ff @(posedge clk) begin
     if (pick_i) begin
+      grant_q.header         <= '0;
       grant_q.requester      <= pick_requester_i;
       grant_q.header.opcode  <= opcode_e'(pick_opcode_i);
       grant_q.header.tag     <= pick_tag_i;
@@ -187,8 +201,10 @@ module edg_order_formal
   always_comb begin
     for (int unsigned e = 0; e < TRACKERS; e++) begin
       grant_hit[e] = grant_q.valid && (grant_q.entry == TRACKER_ID_W'(e));
-      complete_hit[e] = (complete[0].valid && (complete[0].entry == TRACKER_ID_W'(e))) ||
-          (complete[1].valid && (complete[1].entry == TRACKER_ID_W'(e)));
+      complete_hit[e] = 1'b0;
+      for (int unsigned k = 0; k < COMPLETE_PORTS; k++) begin
+        if (complete[k].valid && (complete[k].entry == TRACKER_ID_W'(e))) complete_hit[e] = 1'b1;
+      end
     end
   end
 

@@ -27,7 +27,8 @@ module edg_replay_harness
     input logic                                                    log_entry_ok,
     input logic                   [TRACKER_ID_W-1:0]               free_entry,
     input logic                                                    hazard_ready,
-    input logic                   [             1:0]               second_done,
+    input logic                   [COMPLETE_PORTS-1:0]             second_done,
+    input logic                                                    evict_entry_ok,
     input logic                   [   NUM_HOSTS-1:0][WEIGHT_W-1:0] weight,
     input logic                   [    WEIGHT_W-1:0]               log_weight,
     input logic                   [  INFLIGHT_W-1:0]               inflight_limit,
@@ -37,7 +38,12 @@ module edg_replay_harness
     input header_t                                                 log_header,
     input logic                   [      TIME_W-1:0]               time_base,
     input trace_channel_command_t                                  trace_command,
-    input complete_t              [             1:0]               complete
+    input complete_t              [COMPLETE_PORTS-1:0]             complete,
+
+    // the filter: victim slots, the oldest victim and walk steps
+    input logic [NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] slots,
+    input victim_offer_t                            victim,
+    input walk_slot_t                               walk
 );
 
   // reset in the first cycle only
@@ -65,8 +71,8 @@ module edg_replay_harness
         .queued_reads_o(queued_reads[h])
     );
 
-    assign push_write = push[h] && (push_header[h].opcode != OP_RD);
-    assign pop_write  = pop[h] && head[h].valid && (head[h].header.opcode != OP_RD);
+    assign push_write = push[h] && opcode_write_credit(push_header[h].opcode);
+    assign pop_write  = pop[h] && head[h].valid && opcode_write_credit(head[h].header.opcode);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -79,15 +85,72 @@ module edg_replay_harness
     // the credit rule keeps a slot of its own share for every request that reaches the queue
     always_comb begin
       if (rst_n) begin
-        assume (!push[h] || (push_header[h].opcode inside {OP_RD, OP_WR, OP_WRM}));
-        assume (!push[h] || (push_header[h].opcode != OP_RD) ||
+        assume (!push[h] || (push_header[h].opcode inside {OP_RD, OP_WR, OP_WRM}) ||
+                (push_header[h].coherent && opcode_coherent_only(push_header[h].opcode)));
+        assume (!push[h] || !opcode_read_credit(push_header[h].opcode) ||
                 (queued_reads[h] < CREDIT_W'(READ_SHARE)));
         assume (!push_write || (queued_writes_q[h] < CREDIT_W'(WRITE_SHARE)));
       end
     end
   end
 
-  // replay sequencer and arbiter
+  // lemmas for induction: every queued header has a host opcode, so no head looks like a victim.
+  // The storage is not reset and a slot is read only after it has been written, so its contents
+  // at reset are taken to be host headers too, which lets the lemma cover every slot.
+  function automatic logic host_opcode(input header_t header);
+    return (header.opcode inside {OP_RD, OP_WR, OP_WRM}) ||
+        (header.coherent && opcode_coherent_only(header.opcode));
+  endfunction
+
+  localparam int unsigned STORAGE_DEPTH = HEADER_DEPTH - 1;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_queue_lemma
+    always_comb begin
+      for (int unsigned i = 0; i < STORAGE_DEPTH; i++) begin
+        if (!rst_n) assume (host_opcode(header_t'(g_queue[h].u_queue.u_storage.storage_q[i])));
+        else assert (host_opcode(header_t'(g_queue[h].u_queue.u_storage.storage_q[i])));
+      end
+      if (rst_n) begin
+        assert (g_queue[h].u_queue.u_storage.read_index_q < STORAGE_DEPTH);
+        assert (g_queue[h].u_queue.u_storage.write_index_q < STORAGE_DEPTH);
+      end
+      if (rst_n && g_queue[h].u_queue.head_valid_q) begin
+        assert (host_opcode(g_queue[h].u_queue.head_q));
+      end
+    end
+  end
+
+  // Replay sequencer and arbiter, wired as in edg_top with the filter. Heads may be coherent,
+  // and slots, victim offers and walk steps are free. A start walk ends in the next cycle, as on
+  // a channel whose filter and victim buffer are empty, except that the walks end one at a time,
+  // so a capture walk that meets a replay walk ends a cycle later. Longer start walks and the
+  // filter's own rules for victims are left out.
+  logic       capture_walk;
+  logic       capture_ready;
+  logic       capture_pending_q;
+  walk_done_t walk_done_q;
+
+  assign capture_ready = capture_walk || capture_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_done_q       <= '0;
+      capture_pending_q <= 1'b0;
+    end else begin
+      walk_done_q.valid  <= capture_ready || replay_command.start;
+      walk_done_q.reason <= replay_command.start ? WALK_REPLAY : WALK_CAPTURE;
+      walk_done_q.host   <= '0;
+      capture_pending_q  <= capture_ready && replay_command.start;
+    end
+  end
+
+  // lemma for induction: a channel waits for its start walk only in the cycle that ends it
+  always_comb begin
+    if (rst_n && u_sequencer.walk_wait_q) begin
+      assert (walk_done_q.valid && (walk_done_q.reason == WALK_REPLAY));
+    end
+  end
+
   replay_channel_state_t                   control_state;
   logic                                    log_pop;
   logic                                    log_done;
@@ -97,6 +160,7 @@ module edg_replay_harness
   opcode_e                                 gate_opcode;
   logic                  [POOL_LINE_W-1:0] gate_line;
   logic                                    replay_grant;
+  logic                                    gate_lost;
 
   edg_replay_sequencer #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -120,7 +184,10 @@ module edg_replay_harness
       .replay_arbiter_host_o     (gate_host),
       .replay_arbiter_opcode_o   (gate_opcode),
       .replay_arbiter_line_o     (gate_line),
-      .arbiter_replay_grant_i    (replay_grant)
+      .replay_arbiter_lost_o     (gate_lost),
+      .arbiter_replay_grant_i    (replay_grant),
+      .filter_replay_evict_i     (victim),
+      .filter_replay_walk_done_i (walk_done_q)
   );
 
   logic                        log_grant;
@@ -131,7 +198,8 @@ module edg_replay_harness
 
   edg_arbiter #(
       .NUM_HOSTS(NUM_HOSTS),
-      .TRACKERS (TRACKERS)
+      .TRACKERS (TRACKERS),
+      .COHERENT (1'b1)
   ) u_arbiter (
       .clk                              (clk),
       .rst_n                            (rst_n),
@@ -164,7 +232,14 @@ module edg_replay_harness
       .arbiter_log_next_seq_o           (next_seq),
       .arbiter_tracker_alloc_o          (alloc),
       .arbiter_tracker_alloc_requester_o(alloc_requester),
-      .arbiter_grant_o                  (grant)
+      .arbiter_grant_o                  (grant),
+      .filter_arbiter_slots_i           (slots),
+      .filter_arbiter_evict_i           (victim),
+      .filter_arbiter_walk_i            (walk),
+      .tracker_arbiter_evict_entry_ok_i (evict_entry_ok),
+      .replay_arbiter_lost_i            (gate_lost),
+      .arbiter_filter_capture_walk_o    (capture_walk),
+      .filter_arbiter_walk_done_i       (walk_done_q)
   );
 
   // replay control: a start pulse opens an active period, which ends no later than the cycle

@@ -6,7 +6,7 @@ module edg_formal_free_ingress
     input logic clk,
     input logic rst_n,
 
-    // any behaviour of a host port and its ingress that keeps the opcodes legal
+    // any behaviour of a host port and its ingress without the filter
     input  queue_head_t     [NUM_CHANNELS-1:0] free_head_i,
     input  wdata_t          [NUM_CHANNELS-1:0] free_wdata_i,
     input  error_response_t                    free_error_i,
@@ -27,7 +27,10 @@ module edg_formal_free_ingress
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (rst_n) assume (free_head_i[c].header.opcode inside {OP_RD, OP_WR, OP_WRM});
+      if (rst_n) begin
+        assume (free_head_i[c].header.opcode inside {OP_RD, OP_WR, OP_WRM});
+        assume (!free_head_i[c].header.coherent);
+      end
     end
   end
 

@@ -31,6 +31,8 @@ module edg_tags_formal
     input logic         [POOL_EXTENT_W-1:0]   trace_base_i,
     input logic         [     WEIGHT_W-1:0]   log_weight_i,
     input logic         [TRACKER_COUNT_W-1:0] log_reserve_i,
+    input logic         [TRACKER_COUNT_W-1:0] evict_reserve_i,
+    input logic         [      TIMEOUT_W-1:0] snoop_timeout_i,
 
     // extent table: any map contents and any map write
     input extent_result_t [NUM_HOSTS-1:0] extent_result_i,
@@ -141,7 +143,11 @@ module edg_tags_formal
     assign cap[h]     = host_config_i[h].tracker_cap;
   end
 
-  // units, wired as in edg_top
+  // Units, wired as in edg_top built without the snoop filter (COHERENT 0), so this proof
+  // covers the design without the filter. No extent is coherent, no snoop is sent and every
+  // walk start is answered in the next cycle.
+  localparam bit COHERENT = 1'b0;
+
   queue_head_t [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] ingress_head;
   logic [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] ingress_pop;
   wdata_t [NUM_HOSTS-1:0][NUM_CHANNELS-1:0] ingress_wdata;
@@ -157,6 +163,17 @@ module edg_tags_formal
   logic [NUM_CHANNELS-1:0][HOST_ID_W-1:0] tracker_response_host;
   logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] response_credit;
   grant_t [NUM_CHANNELS-1:0] grant;
+  snoop_sent_t [NUM_HOSTS-1:0] snoop_sent;
+  logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] tracker_snoop_held;
+  logic [NUM_HOSTS-1:0] response_snoop_held;
+  logic [NUM_HOSTS-1:0] snoop_held;
+
+  always_comb begin
+    snoop_held = response_snoop_held;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) snoop_held |= tracker_snoop_held[c];
+  end
+  walk_done_t [NUM_CHANNELS-1:0] walk_done;
+  logic [NUM_CHANNELS-1:0] capture_walk;
 
   logic [NUM_HOSTS-1:0] rsp_valid;
   logic [NUM_HOSTS-1:0][RSP_OPCODE_W-1:0] rsp_opcode;
@@ -175,7 +192,9 @@ module edg_tags_formal
     if (CHECKED[h]) begin : g_unit
       edg_ingress #(
           .NUM_CHANNELS(NUM_CHANNELS),
-          .HOST_ID     (h)
+          .HOST_ID     (h),
+          .TRACKERS    (TRACKERS),
+          .COHERENT    (COHERENT)
       ) u_ingress (
           .clk                               (clk),
           .rst_n                             (rst_n),
@@ -186,6 +205,7 @@ module edg_tags_formal
           .host_pool_req_mask_i              ('0),
           .host_pool_req_data_i              ('0),
           .host_pool_req_poison_i            (1'b0),
+          .host_pool_req_snoop_id_i          ('0),
           .pool_host_read_credit_o           (),
           .pool_host_write_credit_o          (),
           .host_pool_link_up_i               (link_up_i[h]),
@@ -215,7 +235,13 @@ module edg_tags_formal
           .ingress_fatal_o                   (fatal[h]),
           .ingress_qos_backpressed_o         (),
           .ingress_regs_state_o              (),
-          .ingress_regs_request_o            ()
+          .ingress_regs_request_o            (),
+          .response_ingress_snoop_i          (snoop_sent[h]),
+          .ingress_tracker_answer_o          (),
+          .regs_ingress_snoop_timeout_i      (snoop_timeout_i),
+          .ingress_filter_fatal_walk_o       (),
+          .filter_ingress_walk_done_i        (walk_done),
+          .response_ingress_snoop_held_i     (snoop_held[h])
       );
     end else begin : g_unit
       edg_formal_free_ingress #(
@@ -246,9 +272,10 @@ module edg_tags_formal
     logic [TRACKER_ID_W-1:0] free_entry;
     logic alloc;
     logic [REQUESTER_ID_W-1:0] alloc_requester;
-    logic [1:0] second_done;
+    logic [COMPLETE_PORTS-1:0] second_done;
     logic hazard_ready;
-    complete_t [1:0] complete;
+    complete_t [COMPLETE_PORTS-1:0] complete;
+    logic evict_entry_ok;
     header_t log_header;
 
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
@@ -263,9 +290,21 @@ module edg_tags_formal
       log_header.line = log_line_i[c];
     end
 
+    // without the filter a capture start walk ends in the next cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        walk_done[c] <= '0;
+      end else begin
+        walk_done[c].valid  <= capture_walk[c];
+        walk_done[c].reason <= WALK_CAPTURE;
+        walk_done[c].host   <= '0;
+      end
+    end
+
     edg_arbiter #(
         .NUM_HOSTS(NUM_HOSTS),
-        .TRACKERS (TRACKERS)
+        .TRACKERS (TRACKERS),
+        .COHERENT (COHERENT)
     ) u_arbiter (
         .clk                              (clk),
         .rst_n                            (rst_n),
@@ -298,12 +337,20 @@ module edg_tags_formal
         .arbiter_log_next_seq_o           (),
         .arbiter_tracker_alloc_o          (alloc),
         .arbiter_tracker_alloc_requester_o(alloc_requester),
-        .arbiter_grant_o                  (grant[c])
+        .arbiter_grant_o                  (grant[c]),
+        .filter_arbiter_slots_i           ({NUM_HOSTS{VICTIM_COUNT_W'(VICTIM_SLOTS)}}),
+        .filter_arbiter_evict_i           ('0),
+        .filter_arbiter_walk_i            ('0),
+        .tracker_arbiter_evict_entry_ok_i (evict_entry_ok),
+        .replay_arbiter_lost_i            (1'b0),
+        .arbiter_filter_capture_walk_o    (capture_walk[c]),
+        .filter_arbiter_walk_done_i       (walk_done[c])
     );
 
     edg_formal_channel #(
         .NUM_HOSTS(NUM_HOSTS),
-        .TRACKERS (TRACKERS)
+        .TRACKERS (TRACKERS),
+        .COHERENT (COHERENT)
     ) u_channel (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -320,10 +367,14 @@ module edg_tags_formal
         .reserve_i        (reserve),
         .cap_i            (cap),
         .log_reserve_i    (log_reserve_i),
+        .evict_reserve_i  (evict_reserve_i),
+        .fatal_i          (fatal),
+        .evict_entry_ok_o (evict_entry_ok),
         .wdata_read_o     (wdata_read[c]),
         .wdata_i          (channel_wdata),
         .response_o       (tracker_response[c]),
         .response_host_o  (tracker_response_host[c]),
+        .snoop_held_o     (tracker_snoop_held[c]),
         .response_credit_i(response_credit[c]),
         .mem_awready_i    (mem_awready_i[c]),
         .mem_wready_i     (mem_wready_i[c]),
@@ -348,7 +399,8 @@ module edg_tags_formal
 
   edg_response #(
       .NUM_HOSTS   (NUM_HOSTS),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .COHERENT    (COHERENT)
   ) u_response (
       .clk                               (clk),
       .rst_n                             (rst_n),
@@ -372,6 +424,11 @@ module edg_tags_formal
       .pool_host_rsp_poison_o            (),
       .pool_host_rsp_error_o             (),
       .pool_host_rsp_load_class_o        (),
+      .pool_host_rsp_line_o              (),
+      .pool_host_rsp_snoop_id_o          (),
+      .response_ingress_snoop_o          (snoop_sent),
+      .response_ingress_snoop_held_o     (response_snoop_held),
+      .response_regs_snoops_o            (),
       .response_regs_event_o             ()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -480,6 +537,7 @@ module edg_tags_formal
       logic [NUM_CHANNELS-1:0][4:0] slots_used;
       logic [NUM_CHANNELS-1:0] push_read;
       opcode_e [NUM_CHANNELS-1:0][HEADER_STORE-1:0] store_opcode;
+      logic [NUM_CHANNELS-1:0][HEADER_STORE-1:0] store_coherent;
 
       for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_view
         assign store_pop[c] = g_ingress[h].g_unit.u_ingress.g_channel[c].u_queue.storage_pop;
@@ -501,6 +559,7 @@ module edg_tags_formal
 
           assign stored = header_t'(g_ingress[h].g_unit.u_ingress.g_channel[c].u_queue.u_storage.storage_q[i]);
           assign store_opcode[c][i] = stored.opcode;
+          assign store_coherent[c][i] = stored.coherent;
         end
         for (genvar e = 0; e < TRACKERS; e++) begin : g_phase
           assign phase[c][e] = g_channel[c].u_channel.phase_q[e];
@@ -867,6 +926,51 @@ module edg_tags_formal
         end
       end
 
+      // lemmas: without the filter only RD, WR and WRM pass the decode, none of them coherent,
+      // which is the arbiter's side of the allocation contract of the channel lemmas
+      for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_plain
+        header_t head;
+
+        assign head = g_ingress[h].g_unit.u_ingress.g_channel[c].u_queue.head_q;
+
+        always_comb begin
+          if (rst_n) begin
+            if (head_valid[c]) begin
+              assert (head.opcode inside {OP_RD, OP_WR, OP_WRM});
+              assert (!head.coherent);
+            end
+            for (int unsigned i = 0; i < HEADER_STORE; i++) begin
+              if (store_slot_q[c][i]) begin
+                assert (store_opcode[c][i] inside {OP_RD, OP_WR, OP_WRM});
+                assert (!store_coherent[c][i]);
+              end
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          if (g_ingress[h].g_unit.u_ingress.skid_valid_q) begin
+            assert (!opcode_unknown(g_ingress[h].g_unit.u_ingress.request_skid_q.opcode));
+            assert (!opcode_answer(g_ingress[h].g_unit.u_ingress.request_skid_q.opcode));
+          end
+          if (g_ingress[h].g_unit.u_ingress.request_valid_i2_q) begin
+            assert (!opcode_unknown(g_ingress[h].g_unit.u_ingress.request_i2_q.opcode));
+            assert (!opcode_answer(g_ingress[h].g_unit.u_ingress.request_i2_q.opcode));
+          end
+          if (g_ingress[h].g_unit.u_ingress.request_valid_i3_q) begin
+            assert (!opcode_unknown(g_ingress[h].g_unit.u_ingress.request_i3_q.opcode));
+            assert (!opcode_answer(g_ingress[h].g_unit.u_ingress.request_i3_q.opcode));
+          end
+          if (g_ingress[h].g_unit.u_ingress.request_valid_i4_q &&
+              (g_ingress[h].g_unit.u_ingress.decode_i4_q.error == ERR_NONE)) begin
+            assert (g_ingress[h].g_unit.u_ingress.decode_i4_q.header.opcode inside {OP_RD, OP_WR, OP_WRM});
+            assert (!g_ingress[h].g_unit.u_ingress.decode_i4_q.header.coherent);
+          end
+        end
+      end
+
       // lemmas: counts, the error queue, the decode stage and the port register
       always_comb begin
         if (rst_n) begin
@@ -918,7 +1022,8 @@ module edg_tags_formal
               SUM_W'(u_response.g_host[h].u_host.g_stage[c].u_staging.count_q) +
               SUM_W'(u_response.g_host[h].u_host.credit_return_q[c]) +
               SUM_W'(tracker_response[c].valid && (tracker_response_host[c] == HOST_ID_W'(h))) +
-              SUM_W'(g_channel[c].u_channel.u_tracker.u_ready.move1_valid_q &&
+              SUM_W'((g_channel[c].u_channel.u_tracker.u_ready.move1_valid_q ||
+                      g_channel[c].u_channel.u_tracker.u_ready.move1_snoop_q) &&
                      (g_channel[c].u_channel.u_tracker.u_ready.move1_host_q == HOST_ID_W'(h)));
           if (rst_n) begin
             assert (loop == SUM_W'(STAGING_DEPTH));

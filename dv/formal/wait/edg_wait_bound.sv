@@ -1,32 +1,33 @@
 module edg_wait_bound
   import edg_pkg::*;
 #(
-    parameter  int unsigned NUM_HOSTS  = 2,
+    parameter int unsigned NUM_HOSTS = 2,
     localparam int unsigned REQUESTERS = NUM_HOSTS + 1,
-    localparam int unsigned DEFICIT_W  = WEIGHT_W + 1
+    localparam int unsigned FIRST_REQUESTERS = NUM_HOSTS + 2,
+    localparam int unsigned DEFICIT_W = WEIGHT_W + 1
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [REQUESTERS-1:0]                pick_candidate,
-    input logic [REQUESTERS-1:0]                first_class_q,
-    input logic [REQUESTERS-1:0]                pick,
-    input logic                                 pick_valid,
-    input logic                                 second_pick,
-    input logic [REQUESTERS-1:0][ WEIGHT_W-1:0] weight,
-    input logic [REQUESTERS-1:0][DEFICIT_W-1:0] deficit,
-    input logic [REQUESTERS-1:0]                turn_pointer,
-    input logic                                 turn_active,
-    input logic [REQUESTERS-1:0]                first_pointer
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic [FIRST_REQUESTERS-1:0]                pick_candidate,
+    input logic [FIRST_REQUESTERS-1:0]                first_class_q,
+    input logic [FIRST_REQUESTERS-1:0]                pick,
+    input logic                                       pick_valid,
+    input logic                                       second_pick,
+    input logic [      REQUESTERS-1:0][ WEIGHT_W-1:0] weight,
+    input logic [      REQUESTERS-1:0][DEFICIT_W-1:0] deficit,
+    input logic [      REQUESTERS-1:0]                turn_pointer,
+    input logic                                       turn_active,
+    input logic [FIRST_REQUESTERS-1:0]                first_pointer
 );
 
   localparam int unsigned COUNT_W = WEIGHT_W + 4;
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  function automatic int unsigned index_of(input logic [REQUESTERS-1:0] onehot);
+  function automatic int unsigned index_of(input logic [FIRST_REQUESTERS-1:0] onehot);
     int unsigned index;
     index = 0;
-    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+    for (int unsigned r = 0; r < FIRST_REQUESTERS; r++) begin
       if (onehot[r]) index = r;
     end
     return index;
@@ -47,7 +48,7 @@ module edg_wait_bound
   int unsigned turn_index;
   int unsigned first_index;
 
-  assign turn_index  = index_of(turn_pointer);
+  assign turn_index  = index_of(FIRST_REQUESTERS'(turn_pointer));
   assign first_index = index_of(first_pointer);
 
   // grants a requester can still take before the pointer passes it
@@ -70,12 +71,15 @@ module edg_wait_bound
   // The grants ahead of r are those the requesters from the turn pointer up to r can still take
   // before the pointer reaches r. Each second-class grant to another lowers their sum by at least
   // one, which is the induction step of the bound.
-  count_t [REQUESTERS-1:0] second_bound;
-  count_t [REQUESTERS-1:0] ahead;
-  logic   [REQUESTERS-1:0] second_waiting;
-  logic   [REQUESTERS-1:0] first_waiting;
+  count_t [      REQUESTERS-1:0] second_bound;
+  count_t [      REQUESTERS-1:0] ahead;
+  logic   [      REQUESTERS-1:0] second_waiting;
+  logic   [FIRST_REQUESTERS-1:0] first_waiting;
 
   always_comb begin
+    for (int unsigned r = 0; r < FIRST_REQUESTERS; r++) begin
+      first_waiting[r] = pick_candidate[r] && first_class_q[r];
+    end
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       second_bound[r] = '0;
       ahead[r] = '0;
@@ -86,13 +90,12 @@ module edg_wait_bound
         end
       end
       second_waiting[r] = pick_candidate[r] && !first_class_q[r] && (weight[r] != '0);
-      first_waiting[r]  = pick_candidate[r] && first_class_q[r];
     end
   end
 
   // grants to others while a requester stays a candidate of its class
-  count_t [REQUESTERS-1:0] second_wait_q;
-  count_t [REQUESTERS-1:0] first_wait_q;
+  count_t [      REQUESTERS-1:0] second_wait_q;
+  count_t [FIRST_REQUESTERS-1:0] first_wait_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
@@ -101,6 +104,8 @@ module edg_wait_bound
       end else if (second_pick) begin
         second_wait_q[r] <= second_wait_q[r] + 1'b1;
       end
+    end
+    for (int unsigned r = 0; r < FIRST_REQUESTERS; r++) begin
       if (!rst_n || !first_waiting[r] || pick[r]) begin
         first_wait_q[r] <= '0;
       end else if (pick_valid) begin
@@ -119,25 +124,15 @@ module edg_wait_bound
   end
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
-    localparam int unsigned INDEX = r;
-
-    logic [COUNT_W-1:0] first_distance;
-
-    assign first_distance = count_t'((INDEX + REQUESTERS - first_index) % REQUESTERS);
-
     always_comb begin
       if (rst_n) begin
         // weighted deficit round robin
         a_second_wait : assert (second_wait_q[r] <= second_bound[r]);
 
-        // round robin among first-class candidates
-        a_first_wait : assert (first_wait_q[r] <= count_t'(REQUESTERS - 1));
-
         // lemmas for induction
         a_deficit_capped :
         assert ((count_t'(deficit[r]) + 1'b1 <= quanta(weight[r])) || (deficit[r] == '0));
         a_second_ahead : assert (second_wait_q[r] + ahead[r] <= second_bound[r]);
-        a_first_ahead : assert (first_wait_q[r] + first_distance <= count_t'(REQUESTERS - 1));
 
         // the waits and their bounds are reached
         c_second_bound :
@@ -146,8 +141,28 @@ module edg_wait_bound
         c_second_long :
         cover (second_waiting[r] && pick[r] && (second_wait_q[r] >= count_t'(4)) &&
                                (second_wait_q[r] == second_bound[r]));
+      end
+    end
+  end
+
+  // the eviction requester takes part in the first-class round only
+  for (genvar r = 0; r < FIRST_REQUESTERS; r++) begin : g_first
+    localparam int unsigned INDEX = r;
+
+    logic [COUNT_W-1:0] first_distance;
+
+    assign first_distance = count_t'((INDEX + FIRST_REQUESTERS - first_index) % FIRST_REQUESTERS);
+
+    always_comb begin
+      if (rst_n) begin
+        // round robin among first-class candidates
+        a_first_wait : assert (first_wait_q[r] <= count_t'(FIRST_REQUESTERS - 1));
+
+        // lemma for induction
+        a_first_ahead : assert (first_wait_q[r] + first_distance <= count_t'(FIRST_REQUESTERS - 1));
+
         c_first_bound :
-        cover (first_waiting[r] && pick[r] && (first_wait_q[r] == count_t'(REQUESTERS - 1)));
+        cover (first_waiting[r] && pick[r] && (first_wait_q[r] == count_t'(FIRST_REQUESTERS - 1)));
       end
     end
   end

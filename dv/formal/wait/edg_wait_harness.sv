@@ -7,29 +7,35 @@ module edg_wait_harness
 ) (
     input logic clk,
 
-    input queue_head_t            [   NUM_HOSTS-1:0]               head,
-    input logic                   [   NUM_HOSTS-1:0]               min_ok,
-    input logic                   [   NUM_HOSTS-1:0]               max_ok,
-    input logic                   [   NUM_HOSTS-1:0]               entry_ok,
-    input logic                                                    log_entry_ok,
-    input logic                   [TRACKER_ID_W-1:0]               free_entry,
-    input logic                                                    hazard_ready,
-    input logic                   [             1:0]               second_done,
-    input logic                   [  INFLIGHT_W-1:0]               inflight_limit,
-    input logic                   [   NUM_HOSTS-1:0][WEIGHT_W-1:0] weight,
-    input logic                   [    WEIGHT_W-1:0]               log_weight,
-    input logic                                                    log_request,
-    input logic                                                    log_urgent,
-    input logic                                                    log_hold,
-    input header_t                                                 log_header,
-    input logic                                                    replay_active,
-    input logic                                                    replay_valid,
-    input logic                   [   HOST_ID_W-1:0]               replay_host,
-    input opcode_e                                                 replay_opcode,
-    input logic                   [ POOL_LINE_W-1:0]               replay_line,
-    input logic                   [      TIME_W-1:0]               time_base,
-    input trace_channel_command_t                                  trace_command,
-    input complete_t              [             1:0]               complete
+    input queue_head_t            [     NUM_HOSTS-1:0]                     head,
+    input logic                   [     NUM_HOSTS-1:0]                     min_ok,
+    input logic                   [     NUM_HOSTS-1:0]                     max_ok,
+    input logic                   [     NUM_HOSTS-1:0]                     entry_ok,
+    input logic                                                            log_entry_ok,
+    input logic                   [  TRACKER_ID_W-1:0]                     free_entry,
+    input logic                                                            hazard_ready,
+    input logic                   [COMPLETE_PORTS-1:0]                     second_done,
+    input logic                   [    INFLIGHT_W-1:0]                     inflight_limit,
+    input logic                   [     NUM_HOSTS-1:0][      WEIGHT_W-1:0] weight,
+    input logic                   [      WEIGHT_W-1:0]                     log_weight,
+    input logic                                                            log_request,
+    input logic                                                            log_urgent,
+    input logic                                                            log_hold,
+    input header_t                                                         log_header,
+    input logic                                                            replay_active,
+    input logic                                                            replay_valid,
+    input logic                   [     HOST_ID_W-1:0]                     replay_host,
+    input opcode_e                                                         replay_opcode,
+    input logic                   [   POOL_LINE_W-1:0]                     replay_line,
+    input logic                   [        TIME_W-1:0]                     time_base,
+    input trace_channel_command_t                                          trace_command,
+    input complete_t              [COMPLETE_PORTS-1:0]                     complete,
+    input logic                   [     NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] slots,
+    input victim_offer_t                                                   victim,
+    input walk_slot_t                                                      walk,
+    input logic                                                            evict_entry_ok,
+    input logic                                                            replay_lost,
+    input walk_done_t                                                      walk_done
 );
 
   // reset in the first cycle only
@@ -86,10 +92,14 @@ module edg_wait_harness
   logic   [REQUESTER_ID_W-1:0] alloc_requester;
   logic   [         SEQ_W-1:0] next_seq;
   grant_t                      grant;
+  logic                        capture_walk;
 
+  // The arbiter is built with the filter, whose slots, victim offers, walk slots and walk ends
+  // are free inputs, so the bound holds for any filter behaviour.
   edg_arbiter #(
       .NUM_HOSTS(NUM_HOSTS),
-      .TRACKERS (TRACKERS)
+      .TRACKERS (TRACKERS),
+      .COHERENT (1'b1)
   ) u_arbiter (
       .clk                              (clk),
       .rst_n                            (rst_n),
@@ -122,7 +132,14 @@ module edg_wait_harness
       .arbiter_log_next_seq_o           (next_seq),
       .arbiter_tracker_alloc_o          (alloc),
       .arbiter_tracker_alloc_requester_o(alloc_requester),
-      .arbiter_grant_o                  (grant)
+      .arbiter_grant_o                  (grant),
+      .filter_arbiter_slots_i           (slots),
+      .filter_arbiter_evict_i           (victim),
+      .filter_arbiter_walk_i            (walk),
+      .tracker_arbiter_evict_entry_ok_i (evict_entry_ok),
+      .replay_arbiter_lost_i            (replay_lost),
+      .arbiter_filter_capture_walk_o    (capture_walk),
+      .filter_arbiter_walk_done_i       (walk_done)
   );
 
 endmodule
