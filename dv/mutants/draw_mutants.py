@@ -5,6 +5,7 @@ New rows are appended to the table; rows already in it are kept as they are.
 """
 
 import argparse
+import hashlib
 import pathlib
 import re
 import subprocess
@@ -46,9 +47,14 @@ def is_assignment(code, position):
 def candidates(files):
     lines = []
     for file in files:
-        for number, text in enumerate(pathlib.Path(file).read_text().splitlines(), 1):
+        texts = pathlib.Path(file).read_text().splitlines()
+        codes = [text.split("//", 1)[0].strip() for text in texts]
+        for number, text in enumerate(texts, 1):
             code = text.split("//", 1)[0]
             if not code.strip() or SKIP.match(code) or TRIVIAL.search(code):
+                continue
+            # the runner finds a moved line by its text, which must then be the only such line
+            if codes.count(code.strip()) > 1:
                 continue
             if mutate(code) is not None:
                 kind = "control" if CONTROL.search(code) else "data"
@@ -59,7 +65,9 @@ def candidates(files):
 def shuffled(lines, seed):
     source = pathlib.Path(f"build/mutants/shuf_source_{seed}")
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((str(seed) * 4096).encode())
+    # A repeated byte made shuf return the lines in their own order, only rotated, so the
+    # source is a hash stream of the seed instead.
+    source.write_bytes(b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest() for block in range(4096)))
     result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines) + "\n",
                             capture_output=True, text=True, check=True)
     return [line for line in result.stdout.splitlines() if line]

@@ -6,6 +6,8 @@ import pathlib
 import subprocess
 import sys
 
+from run_mutants import locate
+
 CONFIG = """[gold]
 read_slang {package} {sources} {gold} {parameters} --top {top}
 prep -top {top}
@@ -46,9 +48,10 @@ def main():
     work = pathlib.Path(args.work, args.id).resolve()
     work.mkdir(parents=True, exist_ok=True)
     lines = pathlib.Path(file).read_text().splitlines(keepends=True)
-    if old not in lines[int(number) - 1].split("//", 1)[0]:
-        sys.exit(f"{args.id}: line {number} of {file} no longer holds the old text")
-    lines[int(number) - 1] = lines[int(number) - 1].replace(old, new, 1)
+    index = locate(lines, dict(line=int(number), old=old))
+    if index is None:
+        sys.exit(f"{args.id}: {file} no longer holds the old text on one line")
+    lines[index] = lines[index].replace(old, new, 1)
     (work / "mutant.sv").write_text("".join(lines))
     config = CONFIG.format(package=pathlib.Path("rtl/edg_pkg.sv").resolve(), gold=pathlib.Path(file).resolve(),
                            gate=work / "mutant.sv", top=args.top, depth=args.depth,

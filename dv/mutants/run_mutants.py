@@ -58,18 +58,27 @@ def read_survivors(path):
     return accepted
 
 
-def run_one(row, args):
-    copy = pathlib.Path(args.work) / row["id"]
-    if copy.exists():
-        shutil.rmtree(copy)
-    # the project's own files only, so scratch files of runs in progress are left behind
+def snapshot(work):
+    """One copy of the project's own files, taken before the first row, so every row sees the same tree."""
+    tree = pathlib.Path(work) / "tree"
+    if tree.exists():
+        shutil.rmtree(tree)
+    # scratch files of runs in progress are left behind
     listed = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
                             capture_output=True, text=True, check=True).stdout.splitlines()
     for name in listed:
         source = pathlib.Path(name)
         if source.is_file():
-            (copy / source).parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(source, copy / source)
+            (tree / source).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, tree / source)
+    return tree
+
+
+def run_one(row, args):
+    copy = pathlib.Path(args.work) / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(args.tree, copy)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
@@ -116,6 +125,7 @@ def main():
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
     pathlib.Path(args.work).mkdir(parents=True, exist_ok=True)
+    args.tree = snapshot(args.work)
     results = []
     calls = [functools.partial(run_one, row, args) for row in rows]
     try:
