@@ -6,7 +6,9 @@ module tb_gate_reset
     parameter int NUM_HOSTS = 2,
     parameter int NUM_CHANNELS = 1,
     parameter int TRACKERS = 64,
-    parameter int LOG_RECORDS = 2048
+    parameter int LOG_RECORDS = 2048,
+    parameter int FILTER_SETS = 256,
+    parameter int FILTER_WAYS = 4
 );
 
   localparam int HALF_PERIOD = 1390;
@@ -28,6 +30,7 @@ module tb_gate_reset
   logic [   NUM_HOSTS-1:0][      MASK_W-1:0] req_mask;
   logic [   NUM_HOSTS-1:0][      DATA_W-1:0] req_data;
   logic [   NUM_HOSTS-1:0]                   req_poison;
+  logic [   NUM_HOSTS-1:0][  SNOOP_ID_W-1:0] req_snoop_id;
   logic [   NUM_HOSTS-1:0]                   rsp_credit;
   logic [   NUM_HOSTS-1:0]                   link_up;
   logic [NUM_CHANNELS-1:0]                   awready;
@@ -70,6 +73,8 @@ module tb_gate_reset
   logic [   NUM_HOSTS-1:0][      DATA_W-1:0] rsp_data;
   logic [   NUM_HOSTS-1:0]                   rsp_poison;
   logic [   NUM_HOSTS-1:0][     ERROR_W-1:0] rsp_error;
+  logic [   NUM_HOSTS-1:0][ HOST_LINE_W-1:0] rsp_line;
+  logic [   NUM_HOSTS-1:0][  SNOOP_ID_W-1:0] rsp_snoop_id;
   logic [   NUM_HOSTS-1:0][LOAD_CLASS_W-1:0] rsp_load_class;
   logic [NUM_CHANNELS-1:0][TRACKER_ID_W-1:0] awid;
   logic [NUM_CHANNELS-1:0][  AXI_ADDR_W-1:0] awaddr;
@@ -97,6 +102,7 @@ module tb_gate_reset
       .host_pool_req_mask_i      (req_mask),
       .host_pool_req_data_i      (req_data),
       .host_pool_req_poison_i    (req_poison),
+      .host_pool_req_snoop_id_i  (req_snoop_id),
       .pool_host_read_credit_o   (read_credit),
       .pool_host_write_credit_o  (write_credit),
       .pool_host_rsp_valid_o     (rsp_valid),
@@ -105,6 +111,8 @@ module tb_gate_reset
       .pool_host_rsp_data_o      (rsp_data),
       .pool_host_rsp_poison_o    (rsp_poison),
       .pool_host_rsp_error_o     (rsp_error),
+      .pool_host_rsp_line_o      (rsp_line),
+      .pool_host_rsp_snoop_id_o  (rsp_snoop_id),
       .pool_host_rsp_load_class_o(rsp_load_class),
       .host_pool_rsp_credit_i    (rsp_credit),
       .host_pool_link_up_i       (link_up),
@@ -204,35 +212,36 @@ module tb_gate_reset
   end
 
   initial begin
-    rst_n      = 1'b0;
-    req_valid  = '0;
-    req_opcode = '0;
-    req_tag    = '0;
-    req_line   = '0;
-    req_mask   = '0;
-    req_data   = '0;
-    req_poison = '0;
-    rsp_credit = '0;
-    link_up    = '1;
-    awready    = '1;
-    wready     = '1;
-    bvalid     = '0;
-    bid        = '0;
-    bresp      = '0;
-    arready    = '1;
-    rvalid     = '0;
-    rid        = '0;
-    rdata      = '0;
-    rresp      = '0;
-    rlast      = '0;
-    ruser      = '0;
-    psel       = 1'b0;
-    penable    = 1'b0;
-    pwrite     = 1'b0;
-    paddr      = '0;
-    pwdata     = '0;
-    pstrb      = '0;
-    pprot      = '0;
+    rst_n        = 1'b0;
+    req_valid    = '0;
+    req_opcode   = '0;
+    req_tag      = '0;
+    req_line     = '0;
+    req_mask     = '0;
+    req_data     = '0;
+    req_poison   = '0;
+    req_snoop_id = '0;
+    rsp_credit   = '0;
+    link_up      = '1;
+    awready      = '1;
+    wready       = '1;
+    bvalid       = '0;
+    bid          = '0;
+    bresp        = '0;
+    arready      = '1;
+    rvalid       = '0;
+    rid          = '0;
+    rdata        = '0;
+    rresp        = '0;
+    rlast        = '0;
+    ruser        = '0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    pprot        = '0;
     $display("tb_gate_reset: %0d hosts %0d channels %0d trackers %0d records, %0d cycles checked",
              NUM_HOSTS, NUM_CHANNELS, TRACKERS, LOG_RECORDS, CHECK_CYCLES);
 

@@ -7,6 +7,7 @@
 #include "svdpi.h"
 #include "edg_regs.h"
 #include "edg_trace_model.h"
+#include "edg_coherent_model.h"
 
 /* some simulators build this file as C++ */
 #ifdef __cplusplus
@@ -58,6 +59,7 @@ typedef struct snapshot {
   int resp;
   int returned;
   int log;
+  int commit_resp;
   uint64_t version;
   int64_t cycle;
   struct snapshot *next;
@@ -106,11 +108,15 @@ typedef struct request {
   int issued;
   int completed;
   int bresp;
+  int prior_resp;
   uint64_t prev_write;
   uint64_t next_write;
   int orphan;
   int64_t sent;
   uint64_t window;
+  int no_access;
+  int must_write;
+  int64_t down;
 } request_t;
 
 typedef struct command {
@@ -156,6 +162,7 @@ typedef struct channel {
   int64_t ar_cycle[ID_COUNT];
   int64_t aw_cycle[ID_COUNT];
   int64_t last_read_memory_cycles;
+  int64_t last_write_memory_cycles;
   int64_t round_trip_sum, round_trip_count;
 } channel_t;
 
@@ -257,9 +264,12 @@ typedef struct {
 #define H(x) {#x, (uint32_t)(x)}
 static const header_value_t header_values[] = {
   H(EDG_ID_VALUE), H(EDG_MAX_OUTSTANDING), H(EDG_RSP_CREDIT_MAX), H(EDG_READ_SHARE), H(EDG_WRITE_SHARE),
-  H(EDG_OP_RD), H(EDG_OP_WR), H(EDG_OP_WRM),
-  H(EDG_RSP_DATA), H(EDG_RSP_CMP), H(EDG_RSP_ERR),
+  H(EDG_OP_RD), H(EDG_OP_WR), H(EDG_OP_WRM), H(EDG_OP_RDS), H(EDG_OP_RDO), H(EDG_OP_WB), H(EDG_OP_EVC),
+  H(EDG_OP_SNP_ACK), H(EDG_OP_SNP_DATA_ACK),
+  H(EDG_RSP_DATA), H(EDG_RSP_CMP), H(EDG_RSP_ERR), H(EDG_RSP_SNP_INV), H(EDG_RSP_SNP_DATA),
   H(EDG_ERR_NONE), H(EDG_ERR_UNMAPPED), H(EDG_ERR_NO_RIGHT), H(EDG_ERR_TRACE), H(EDG_ERR_SLVERR), H(EDG_ERR_DECERR),
+  H(EDG_ERR_NOT_COHERENT), H(EDG_FREG_LOOKUPS), H(EDG_FREG_HITS), H(EDG_FREG_VICTIMS), H(EDG_FREG_EVICTIONS),
+  H(EDG_FREG_SNOOPS), H(EDG_FREG_OWNER_TRANSFERS), H(EDG_FREG_POISONED_LINES),
   H(EDG_FATAL_NONE), H(EDG_FATAL_CREDIT), H(EDG_FATAL_OPCODE), H(EDG_FATAL_TAG_BUSY), H(EDG_FATAL_OUTSTANDING),
   H(EDG_FATAL_RSP_CREDIT), H(EDG_FATAL_LINK_DOWN), H(EDG_FATAL_RSP_TIMEOUT),
   H(EDG_EXT_CMD_ADD), H(EDG_EXT_CMD_RELEASE),
@@ -360,7 +370,7 @@ static const header_value_t header_values[] = {
   H(EDG_TRACE_STATUS_DAMAGED_SHIFT), H(EDG_TRACE_STATUS_DAMAGED_MASK), H(EDG_CREG_TRACE_DAMAGED_LO),
   H(EDG_CREG_TRACE_DAMAGED_HI), H(EDG_TRACE_DAMAGED_LO_SHIFT), H(EDG_TRACE_DAMAGED_LO_MASK),
   H(EDG_TRACE_DAMAGED_HI_SHIFT), H(EDG_TRACE_DAMAGED_HI_MASK), H(EDG_TRACE_DAMAGED_VALID_SHIFT),
-  H(EDG_TRACE_DAMAGED_VALID_MASK), H(EDG_TRACE_DAMAGED_RESET),
+  H(EDG_TRACE_DAMAGED_VALID_MASK), H(EDG_TRACE_DAMAGED_RESET), H(EDG_REG_EVICT_RESERVE),
 };
 #undef H
 
@@ -373,6 +383,7 @@ int edg_header(const char *name)
 }
 
 int edg_host_reg(int host, int offset) { return (int)EDG_HOST_REG(host, offset); }
+int edg_filter_reg(int channel, int offset) { return (int)EDG_FILTER_REG(channel, offset); }
 int edg_channel_reg(int channel, int offset) { return (int)EDG_CHANNEL_REG(channel, offset); }
 int edg_host_min_rate_reg(int host, int channel) { return (int)EDG_HOST_REG(host, EDG_HREG_MIN_RATE_CHANNEL(channel)); }
 
@@ -506,6 +517,9 @@ void edg_model_init(int run_seed, int hosts, int channel_count, int trackers)
   while ((1 << channel_bits) < channel_count) channel_bits++;
   if ((1 << channel_bits) != channel_count || hosts > (int)EDG_MAX_HOSTS || channel_count > (int)EDG_MAX_CHANNELS)
     fail(0, "unsupported build: %d hosts, %d channels", hosts, channel_count);
+  if (hosts == (int)EDG_LARGE_HOSTS) edg_model_coherent_build((int)EDG_LARGE_FILTER_SETS, (int)EDG_LARGE_FILTER_WAYS);
+  else edg_model_coherent_build((int)EDG_SMALL_FILTER_SETS, (int)EDG_SMALL_FILTER_WAYS);
+  coherent_reset();
 }
 
 void edg_mem_config(int latency, int jitter, int stall_permille, int gap_permille)
@@ -633,6 +647,8 @@ typedef struct drained_write {
 enum { DRAIN_FIRST_END = 0, DRAIN_FIRST_WAITS = 1, DRAIN_SECOND_WAITS = 2, DRAIN_FIGURES = 3 };
 
 static reverse_entry_t reverse_map[EDG_EXTENTS];
+
+int coherent_pool_is_coherent(uint64_t pool) { return reverse_map[(pool >> EDG_EXTENT_INDEX_SHIFT) & EDG_EXTENT_INDEX_MASK].coherent; }
 static int extent_pending_coherent;
 static uint32_t extent_pending_pool;
 static int64_t extent_old_until = INT64_MAX;
@@ -653,13 +669,21 @@ typedef struct window_record {
 static window_record_t window_records[WINDOW_RECORDS];
 static uint64_t extent_serial;
 
+int op_reads(int op) { return op == (int)EDG_OP_RD || op == (int)EDG_OP_RDS || op == (int)EDG_OP_RDO; }
+int op_writes(int op) { return op == (int)EDG_OP_WR || op == (int)EDG_OP_WRM || op == (int)EDG_OP_WB; }
+static int op_coherent_only(int op) { return op >= (int)EDG_OP_RDS && op <= (int)EDG_OP_EVC; }
+
+/* the checks of Address decode in their order, a releasing entry passing WB and EVC */
 static int decode(int host, uint64_t host_line, int op, mapping_t *mapping, candidate_t *candidate)
 {
   memset(candidate, 0, sizeof(*candidate));
   candidate->mapping = mapping;
-  if (!mapping || !mapping->valid) return candidate->status = EDG_ERR_UNMAPPED;
-  if ((op == EDG_OP_RD && !mapping->read) || (op != EDG_OP_RD && !mapping->write))
-    return candidate->status = EDG_ERR_NO_RIGHT;
+  int releasing = mapping && !mapping->valid && mapping->coherent && (op == (int)EDG_OP_WB || op == (int)EDG_OP_EVC);
+  if (!mapping || (!mapping->valid && !releasing)) return candidate->status = EDG_ERR_UNMAPPED;
+  if (op_coherent_only(op) && !mapping->coherent) return candidate->status = EDG_ERR_NOT_COHERENT;
+  int needs_read = op == (int)EDG_OP_RD || op == (int)EDG_OP_RDS || op == (int)EDG_OP_EVC || op == (int)EDG_OP_RDO;
+  int needs_write = op_writes(op) || op == (int)EDG_OP_RDO;
+  if ((needs_read && !mapping->read) || (needs_write && !mapping->write)) return candidate->status = EDG_ERR_NO_RIGHT;
   if (trace_base != 0 && (int)mapping->pool_extent >= trace_base) return candidate->status = EDG_ERR_TRACE;
   candidate->pool = ((uint64_t)mapping->pool_extent << EDG_EXTENT_INDEX_SHIFT) | (host_line & EDG_EXTENT_OFFSET_MASK);
   candidate->channel = channel_of(candidate->pool);
@@ -810,7 +834,8 @@ void edg_model_ext_settled(int64_t access_cycle)
 static void window_note_answer(const request_t *request, int opcode, int error, int64_t cycle)
 {
   window_record_t *record = &window_records[request->window % WINDOW_RECORDS];
-  int status = opcode == EDG_RSP_ERR && (error == EDG_ERR_UNMAPPED || error == EDG_ERR_NO_RIGHT || error == EDG_ERR_TRACE)
+  int status = opcode == EDG_RSP_ERR && (error == EDG_ERR_UNMAPPED || error == EDG_ERR_NO_RIGHT || error == EDG_ERR_TRACE ||
+                                        error == EDG_ERR_NOT_COHERENT)
                    ? error
                    : (int)EDG_ERR_NONE;
   int fits_old = request->candidate[0].status == status;
@@ -901,8 +926,9 @@ static void coherent_drain_check(int64_t cycle)
           if (request->candidate[c].status != EDG_ERR_NONE) passes = 0;
         if (!passes) continue;
         line_t *line = request->candidate[0].line;
-        if (request->op != EDG_OP_RD) {
-          if (pass == 0 && !request->completed)
+        if (request->op == (int)EDG_OP_EVC) continue;
+        if (!op_reads(request->op)) {
+          if (pass == 0 && !request->completed && !request->no_access)
             fail(cycle, "host %d tag %d: write to pool line 0x%llx sent at %lld had no B when the coherent release "
                  "ended, and its lookup came before the second epoch flip (first drain over at %lld)",
                  h, t, (unsigned long long)line->pool, (long long)request->sent,
@@ -1026,15 +1052,19 @@ void edg_model_request(int host, int tag, int op, int64_t host_line, int64_t mas
   trace_note_request(host, tag, op, request->candidate[0].pool, request->candidate[0].channel,
                      request->candidate[0].status, request->candidate_count > 1, request->uid, cycle);
 
+  candidate_t *first = &request->candidate[0];
+  request->must_write =
+      coherent_request(host, tag, op, first->pool, first->channel, request->candidate_count == 1 && first->status == EDG_ERR_NONE,
+                       first->mapping && first->mapping->coherent, cycle);
   for (int c = 0; c < request->candidate_count; c++) {
     line_t *line = request->candidate[c].line;
-    if (!line) continue;
-    if (op == EDG_OP_RD) {
+    if (!line || op == (int)EDG_OP_EVC) continue;
+    if (op_reads(op)) {
       request->prev_write = line->last_write[host];
     } else {
       for (int i = 0; i < line->pending_count; i++) {
         request_t *other = line->pending[i];
-        if (other->host == host && other->op == EDG_OP_RD && !other->orphan && other->next_write == 0)
+        if (other->host == host && op_reads(other->op) && !other->orphan && other->next_write == 0)
           other->next_write = request->uid;
       }
       line->last_write[host] = request->uid;
@@ -1045,6 +1075,13 @@ void edg_model_request(int host, int tag, int op, int64_t host_line, int64_t mas
 
 static void request_free(request_t *request)
 {
+  /* a write answered before its B leaves no pointer behind */
+  for (int c = 0; c < num_channels; c++) {
+    for (command_t *command = channels[c].commands; command; command = command->next)
+      if (command->write == request) command->write = NULL;
+    for (beat_t *beat = channels[c].b_head; beat; beat = beat->next)
+      if (beat->write == request) beat->write = NULL;
+  }
   for (int c = 0; c < request->candidate_count; c++)
     if (request->candidate[c].line) pending_remove(request->candidate[c].line, request);
   if (tag_table[request->host][request->tag] == request) tag_table[request->host][request->tag] = NULL;
@@ -1089,6 +1126,7 @@ static snapshot_t *claim_snapshot(line_t *line, int resp, const uint32_t *data, 
   snapshot_t **link = &line->snapshots;
   for (snapshot_t *snapshot = line->snapshots; snapshot; link = &snapshot->next, snapshot = snapshot->next) {
     int given = snapshot->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : snapshot->resp;
+    if (snapshot->commit_resp) given = snapshot->commit_resp;
     if (!snapshot->returned || given != resp) continue;
     if (compare_data && (snapshot->poison != poison || !same_data(snapshot->data, data))) continue;
     *link = snapshot->next;
@@ -1111,7 +1149,8 @@ void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, 
   if (opcode == EDG_RSP_ERR) host_errors[host]++;
   window_note_answer(request, opcode, error, cycle);
 
-  if (opcode == EDG_RSP_ERR && (error == EDG_ERR_UNMAPPED || error == EDG_ERR_NO_RIGHT || error == EDG_ERR_TRACE)) {
+  if (opcode == EDG_RSP_ERR && (error == EDG_ERR_UNMAPPED || error == EDG_ERR_NO_RIGHT || error == EDG_ERR_TRACE ||
+                                error == EDG_ERR_NOT_COHERENT)) {
     if (!candidate_allows(request, error))
       fail(cycle, "host %d tag %d line 0x%llx: ERR %d, the map gives %d", host, tag,
            (unsigned long long)request->host_line, error, request->candidate[0].status);
@@ -1121,6 +1160,12 @@ void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, 
     return;
   }
 
+  for (int c = 0; c < request->candidate_count; c++)
+    if (request->candidate[c].status == EDG_ERR_NONE) {
+      coherent_response(host, tag, request->candidate[c].channel,
+                        request->candidate[c].mapping && request->candidate[c].mapping->coherent, 1, cycle);
+      break;
+    }
   if (!candidate_allows(request, EDG_ERR_NONE)) {
     fail(cycle, "host %d tag %d line 0x%llx: response opcode %d error %d, expected ERR %d", host, tag,
          (unsigned long long)request->host_line, opcode, error, request->candidate[0].status);
@@ -1137,7 +1182,19 @@ void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, 
     return;
   }
 
-  if (request->op == EDG_OP_RD) {
+  if ((request->op == (int)EDG_OP_EVC || request->op == (int)EDG_OP_WB) && !request->completed && !request->issued) {
+    request->no_access = 1;
+    for (int c = 0; c < request->candidate_count; c++)
+      if (request->candidate[c].status == EDG_ERR_NONE) {
+        channels[request->candidate[c].channel].commands_seen++;
+
+        /* the owner's data that such a WB carried reached memory by the snooping commit's write-back */
+        if (request->op == (int)EDG_OP_WB && request->candidate[c].line)
+          record_version(request->uid, request->candidate[c].line->version);
+        break;
+      }
+  }
+  if (op_reads(request->op)) {
     if (opcode == EDG_RSP_CMP) {
       fail(cycle, "host %d tag %d: CMP for a read", host, tag);
       request_free(request);
@@ -1166,6 +1223,13 @@ void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, 
              host, tag, (long long)snapshot->cycle, (long long)used->mapping->dead_cycle);
       free(snapshot);
     }
+  } else if (request->op == (int)EDG_OP_EVC || (request->op == (int)EDG_OP_WB && !request->completed && !request->issued)) {
+    if (opcode == EDG_RSP_DATA) fail(cycle, "host %d tag %d: DATA for opcode %d", host, tag, request->op);
+    else if (opcode == EDG_RSP_ERR)
+      fail(cycle, "host %d tag %d: ERR %d for opcode %d, which made no memory access", host, tag, error, request->op);
+    else if (request->op == (int)EDG_OP_WB && request->must_write)
+      fail(cycle, "host %d tag %d: CMP of the owner's WB of pool line 0x%llx without its write", host, tag,
+           (unsigned long long)request->candidate[0].pool);
   } else {
     if (opcode == EDG_RSP_DATA) fail(cycle, "host %d tag %d: DATA for a write", host, tag);
     else if (!request->completed)
@@ -1179,10 +1243,12 @@ void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, 
 
 void edg_model_host_down(int host, int64_t cycle)
 {
+  coherent_host_down(host);
   for (int tag = 0; tag < (int)EDG_TAGS; tag++) {
     request_t *request = tag_table[host][tag];
     if (!request) continue;
     request->orphan = 1;
+    request->down = cycle;
     tag_table[host][tag] = NULL;
     int on_line = 0;
     for (int c = 0; c < request->candidate_count; c++) {
@@ -1195,7 +1261,6 @@ void edg_model_host_down(int host, int64_t cycle)
     }
     if (!on_line) free(request);
   }
-  (void)cycle;
 }
 
 /* memory side */
@@ -1290,10 +1355,11 @@ void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, i
   for (int i = 0; i < line->pending_count && !log; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
-    if (request->op != EDG_OP_RD || !candidate) continue;
+    if (!op_reads(request->op) || !candidate) continue;
     if (mapping_live(candidate, cycle)) live++;
     else dead++;
   }
+  int commit_resp = log ? 0 : coherent_own_access(channel_index, id, line->pool, EDG_OP_RD, cycle);
   if (log)
     ;
   else if (live + dead <= line->snapshot_count)
@@ -1319,6 +1385,7 @@ void edg_mem_ar(int channel_index, int id, int64_t address, int len, int size, i
   snapshot->version = line->version;
   snapshot->cycle = cycle;
   snapshot->log = log;
+  snapshot->commit_resp = commit_resp;
   if (!log) {
     snapshot->next = line->snapshots;
     line->snapshots = snapshot;
@@ -1343,9 +1410,9 @@ void edg_mem_aw(int channel_index, int id, int64_t address, int len, int size, i
   for (int i = 0; i < line->pending_count && !log; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
-    if (request->op != EDG_OP_RD && candidate && !request->issued && mapping_live(candidate, cycle)) candidates++;
+    if (op_writes(request->op) && candidate && !request->issued && mapping_live(candidate, cycle)) candidates++;
   }
-  if (candidates == 0 && !log)
+  if (candidates == 0 && !log && !coherent_expects_write(channel_index, id, line->pool))
     fail(cycle, "channel %d AW id %d to pool line 0x%llx, which no outstanding write to a live extent needs",
          channel_index, id, (unsigned long long)line->pool);
   command_t *command = command_new(channel_index, CMD_WRITE, id, line, cycle);
@@ -1389,21 +1456,24 @@ void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int l
 
   /* a spill write keeps its data as memory and answers no host */
   request_t *match = NULL;
+  int owner_write = !command->log && coherent_take_write(channel_index, command->id, line->pool, words, mask, user, cycle);
+  if (owner_write) channel->commands_seen--;
   if (command->log) trace_note_log_data(channel_index, channel_line_of(line->pool), words, mask, user, cycle);
-  for (int i = 0; i < line->pending_count && !command->log; i++) {
+  for (int i = 0; i < line->pending_count && !command->log && !owner_write; i++) {
     request_t *request = line->pending[i];
     candidate_t *candidate = candidate_on(request, line);
-    if (request->op == EDG_OP_RD || !candidate || request->issued) continue;
+    if (!op_writes(request->op) || !candidate || request->issued) continue;
     if (request->mask != mask || request->poison != user || !enabled_bytes_equal(request->data, words, mask)) continue;
     if (!match || request->uid < match->uid) match = request;
   }
-  if (command->log)
+  if (command->log || owner_write)
     ;
   else if (!match) {
     fail(cycle, "channel %d W for id %d pool line 0x%llx (strobe 0x%016llx word0 0x%08x) matches no outstanding write",
          channel_index, command->id, (unsigned long long)line->pool, (unsigned long long)mask, words[0]);
   } else {
     candidate_t *candidate = candidate_on(match, line);
+    match->prior_resp = coherent_own_access(channel_index, command->id, line->pool, match->op, cycle);
     if (!mapping_live(candidate, cycle))
       fail(cycle, "host %d tag %d: write reached memory after its extent release completed", match->host, match->tag);
     recent_write_t *recent = &recent_writes[recent_write_next++ % RECENT_WRITES];
@@ -1413,7 +1483,7 @@ void edg_mem_w(int channel_index, const svBitVecVal *data, int64_t strobe, int l
     recent->tag = match->tag;
     for (int i = 0; i < line->pending_count; i++) {
       request_t *other = line->pending[i];
-      if (other != match && other->host == match->host && other->op != EDG_OP_RD && !other->issued &&
+      if (other != match && other->host == match->host && op_writes(other->op) && !other->issued &&
           !other->orphan == !match->orphan && other->uid < match->uid && candidate_on(other, line)) {
         fail(cycle, "host %d writes to pool line 0x%llx reached memory out of arrival order (tag %d before tag %d)",
              match->host, (unsigned long long)line->pool, match->tag, other->tag);
@@ -1552,6 +1622,12 @@ int edg_mem_last_read_cycles(int channel_index)
   return (int)channels[channel_index].last_read_memory_cycles;
 }
 
+/* AW handshake to B handshake of the channel's latest write */
+int edg_mem_last_write_cycles(int channel_index)
+{
+  return (int)channels[channel_index].last_write_memory_cycles;
+}
+
 int edg_mem_b_peek(int channel_index, int *id, int *resp)
 {
   beat_t *beat = channels[channel_index].b_head;
@@ -1572,6 +1648,7 @@ void edg_mem_b_pop(int channel_index, int64_t cycle)
   }
   channel->b_head = beat->next;
   if (!channel->b_head) channel->b_tail = NULL;
+  channel->last_write_memory_cycles = cycle - channel->aw_cycle[beat->id];
   channel->id_busy[beat->id] = 0;
   inflight_count(channel, beat->line, -1);
   beat->line->inflight--;
@@ -1582,10 +1659,12 @@ void edg_mem_b_pop(int channel_index, int64_t cycle)
     channel->round_trip_sum += cycle - channel->aw_cycle[beat->id];
     channel->round_trip_count++;
   }
+  if (!beat->log) coherent_note_b(channel_index, beat->id, beat->resp, cycle);
   if (beat->write) {
     extent_note_write_done(beat->write, cycle);
     beat->write->completed = 1;
     beat->write->bresp = beat->resp == (int)EDG_AXI_RESP_EXOKAY ? (int)EDG_AXI_RESP_OKAY : beat->resp;
+    if (beat->write->prior_resp) beat->write->bresp = beat->write->prior_resp;
   }
   free(beat);
 }
@@ -1616,7 +1695,7 @@ int edg_mem_aw_waiting(int channel_index) { return channels[channel_index].aw_co
 
 /* answers held back on chosen lines and given together, and address handshakes let through by count */
 
-#define HELD_LINES 8
+#define HELD_LINES 32
 
 typedef struct {
   uint64_t held[HELD_LINES];
@@ -1730,10 +1809,41 @@ void edg_mem_address_taken(int channel_index, int64_t address)
     gate->address_left--;
 }
 
+/*
+ * WB and EVC of hosts that went down, passed by decode and never at memory. The pool grants those at the port
+ * before the fatal cycle, which the testbench sees only a few cycles later, so those sent close to it may also
+ * have been discarded.
+ */
+#define DOWN_MARGIN 3
+
+static int64_t orphan_grants(int channel_index, int certain)
+{
+  int64_t count = 0;
+  for (uint32_t bucket = 0; bucket < LINE_BUCKETS; bucket++)
+    for (line_t *line = line_table[bucket]; line; line = line->next)
+      for (int i = 0; i < line->pending_count; i++) {
+        request_t *request = line->pending[i];
+        if (request->orphan != 1 || request->issued || request->completed) continue;
+        if (request->op != (int)EDG_OP_WB && request->op != (int)EDG_OP_EVC) continue;
+        const candidate_t *first = NULL;
+        int all_pass = 1;
+        for (int c = 0; c < request->candidate_count; c++) {
+          if (request->candidate[c].status != EDG_ERR_NONE) all_pass = 0;
+          else if (!first) first = &request->candidate[c];
+        }
+        if (!first || first->line != line || first->channel != channel_index) continue;
+        if (certain && (!all_pass || request->sent > request->down - DOWN_MARGIN)) continue;
+        count++;
+      }
+  return count;
+}
+
 int64_t edg_mem_count(int channel_index, int which)
 {
   channel_t *channel = &channels[channel_index];
   switch (which) {
+    case 5: return orphan_grants(channel_index, 1);
+    case 6: return orphan_grants(channel_index, 0);
     case 0: return (int64_t)channel->read_beats;
     case 1: return (int64_t)channel->write_beats;
     case 2: return (int64_t)channel->mem_errors;
@@ -1784,6 +1894,7 @@ static void channel_clear(channel_t *channel)
 
 void edg_model_reset(int64_t cycle)
 {
+  coherent_reset();
   request_t **doomed = NULL;
   size_t doomed_count = 0, doomed_size = 0;
   for (uint32_t bucket = 0; bucket < LINE_BUCKETS; bucket++) {
@@ -1848,6 +1959,7 @@ void edg_model_final(int64_t cycle)
     if (channel->commands || channel->r_head || channel->b_head || channel->aw_count)
       fail(cycle, "channel %d still has memory traffic at the end", c);
   }
+  coherent_final(cycle);
 }
 
 /* weighted shares with per-host ceilings, the excess shared by weight */
@@ -2010,3 +2122,4 @@ void edg_mem_peek(int64_t pool, svBitVecVal *data, int *poison)
 #ifdef __cplusplus
 }
 #endif
+

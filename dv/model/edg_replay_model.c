@@ -42,12 +42,14 @@ int edg_trace_urgent_reset(int records) { return (int)EDG_TRACE_URGENT_RESET(rec
 
 int edg_trace_ring_lines(int records) { return (int)EDG_TRACE_RING_LINES(records); }
 
-/* entries one host may take on a channel under the reset TRACKER and LOG_RESERVE values */
+/* entries one host may take on a channel under the reset TRACKER, LOG_RESERVE and EVICT_RESERVE
+   values of a build with the filter */
 int edg_tracker_host_most(int trackers, int hosts)
 {
   int reserve = (int)EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts);
   int cap = (int)EDG_HOST_TRACKER_CAP_RESET(trackers);
-  int shared = trackers - hosts * reserve - (int)EDG_LOG_RESERVE_RESET(trackers);
+  int shared = trackers - hosts * reserve - (int)EDG_LOG_RESERVE_RESET(trackers) -
+               (int)EDG_EVICT_RESERVE_RESET(trackers, hosts);
   int most;
   if (shared < 0) shared = 0;
   most = reserve + shared;

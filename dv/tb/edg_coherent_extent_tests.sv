@@ -1,19 +1,9 @@
 package edg_coherent_extent_tests_pkg;
   import edg_tb_pkg::*;
   import edg_env_pkg::*;
+  import edg_cover_tests_pkg::*;
 
   // reference model
-  import "DPI-C" function int edg_model_ext_begin_coherent(
-    input int     cmd,
-    input int     owners,
-    input int     index,
-    input int     pool_extent,
-    input int     read,
-    input int     write,
-    input int     coherent,
-    input int     init_done,
-    input longint cycle
-  );
   import "DPI-C" function longint edg_model_ext_drain(input int which);
 
   // memory model controls
@@ -58,39 +48,75 @@ package edg_coherent_extent_tests_pkg;
   // requests at the port up to this many cycles after the EXT_CMD access phase see the old map
   localparam int OLD_MAP_CYCLES = 3;
 
-  class edg_coherent_extent_tests;
-    edg_env env;
-    int     stream = 43;
-    int     host_a;
-    int     host_b;
-    int     stream_generation;
-    int     stream_step [8];
+  class edg_coherent_extent_tests extends edg_cover_tests;
+    int host_a;
+    int host_b;
+    int stream_generation;
+    int stream_step [8];
 
     function new(edg_env env);
-      this.env = env;
+      super.new(env);
       host_a = 0;
       host_b = env.hosts - 1;
     endfunction
 
-    task run(string name);
+    // these tests draw from a stream of their own, the inherited ones keep theirs
+    virtual task run(string name);
       case (name)
-        "extent_coherent_refusals": refusals();
-        "extent_coherent_release":  release_steps();
-        "extent_coherent_reset":    reset_mid_release();
-        default: begin
-          $error("unknown test %s", name);
-          $fatal(1, "TEST %s FAILED", name);
+        "extent_coherent_refusals": begin
+          stream = 43;
+          refusals();
         end
+        "extent_coherent_release": begin
+          stream = 43;
+          release_steps();
+        end
+        "extent_coherent_reset": begin
+          stream = 43;
+          reset_mid_release();
+        end
+        default: super.run(name);
       endcase
     endtask
 
-    function int hdr(string name);
-      return edg_header(name);
+    // coherent traffic: mapping, snoops and filter counters
+
+    task map_coherent(int owners, int index, int pool, bit read_right = 1'b1, bit write_right = 1'b1);
+      env.add_coherent_extent(owners, index, pool, read_right, write_right);
+    endtask
+
+    // the next snoop for a line at a host port, counting from the given entry of its list
+    task wait_snoop(int host, longint line, output snoop_seen_t snoop, input int from = -1,
+                    input int limit = 4000, input string what = "");
+      longint start;
+      int     index;
+      index = from < 0 ? 0 : from;
+      start = cycle_now;
+      snoop.opcode = -1;
+      forever begin
+        for (; index < env.agent[host].snoops_seen.size(); index++)
+        if (env.agent[host].snoops_seen[index].line == line) begin
+          snoop = env.agent[host].snoops_seen[index];
+          return;
+        end
+        if (cycle_now - start > limit) begin
+          tb_error($sformatf("%s: host %0d got no snoop for line 0x%09x within %0d cycles", what, host,
+                             line, limit));
+          return;
+        end
+        @(posedge env.ctrl.clk);
+      end
+    endtask
+
+    function int snoops_for(int host, longint line);
+      int count;
+      foreach (env.agent[host].snoops_seen[i]) if (env.agent[host].snoops_seen[i].line == line) count++;
+      return count;
     endfunction
 
-    function int random_below(int limit);
-      return edg_rand_below(stream, limit);
-    endfunction
+    task filter_counter(int channel, string name, output int value);
+      env.read(env.freg(channel, name), value);
+    endtask
 
     function string status_name(int code);
       case (code)

@@ -28,6 +28,8 @@ package edg_env_pkg;
     int                 trackers;
     int                 records;
     int                 channel_bits;
+    int                 filter_sets                = 1024;
+    int                 filter_ways                = 8;
     int                 seed;
     int                 stream                     = 40;
 
@@ -242,22 +244,22 @@ package edg_env_pkg;
 
     // one extent command, its status predicted by the model
     task extent_command(int cmd, int owners, int index, int pool, bit read_right, bit write_right,
-                        output int status);
+                        output int status, input bit coherent = 1'b0);
       int expected;
-      extent_setup(cmd, owners, index, pool, read_right, write_right, expected);
+      extent_setup(cmd, owners, index, pool, read_right, write_right, expected, coherent);
       extent_issue(cmd);
       extent_wait(cmd, owners, index, pool, expected, status);
     endtask
 
     // owners and entry written, the model told what to expect
     task extent_setup(int cmd, int owners, int index, int pool, bit read_right, bit write_right,
-                      output int expected);
-      expected = edg_model_ext_begin(cmd, owners, index, pool, read_right, write_right, init_done,
-                                     cycle_now);
+                      output int expected, input bit coherent = 1'b0);
+      expected = edg_model_ext_begin_coherent(cmd, owners, index, pool, read_right, write_right,
+                                              coherent, init_done, cycle_now);
       write(hdr("EDG_REG_EXT_OWNERS"), owners);
       write(hdr("EDG_REG_EXT_ENTRY"), place(index, "EDG_EXT_ENTRY_INDEX") | place(
             pool, "EDG_EXT_ENTRY_POOL_EXTENT") | place(read_right, "EDG_EXT_ENTRY_READ") | place(
-            write_right, "EDG_EXT_ENTRY_WRITE"));
+            write_right, "EDG_EXT_ENTRY_WRITE") | place(coherent, "EDG_EXT_ENTRY_COHERENT"));
     endtask
 
     task extent_issue(int cmd);
@@ -319,6 +321,20 @@ package edg_env_pkg;
         end
       end
     endtask
+
+    // a coherent mapping, kept out of the agents' plain random traffic
+    task add_coherent_extent(int owners, int index, int pool, bit read_right = 1'b1,
+                             bit write_right = 1'b1);
+      int status;
+      extent_command(hdr("EDG_EXT_CMD_ADD"), owners, index, pool, read_right, write_right, status,
+                     1'b1);
+      if (status != hdr("EDG_EXT_STATUS_OK")) return;
+      for (int h = 0; h < hosts; h++) if (owners[h]) extent_pool[h][index] = pool;
+    endtask
+
+    function int freg(int channel, string name);
+      return edg_filter_reg(channel, edg_header(name));
+    endfunction
 
     task release_extent(int owners, int index);
       int status;
@@ -411,6 +427,19 @@ package edg_env_pkg;
       agent[host].write_permille = write_permille;
     endfunction
 
+    // the host's last response against the data it must have read
+    task expect_data(int host, bit [511:0] expected, string what);
+      if (agent[host].last_opcode != hdr("EDG_RSP_DATA") || agent[host].last_data != expected)
+        tb_error($sformatf(
+                 "%s: host %0d read opcode %0d word0 0x%08x, expected DATA word0 0x%08x",
+                 what,
+                 host,
+                 agent[host].last_opcode,
+                 agent[host].last_data[31:0],
+                 expected[31:0]
+                 ));
+    endtask
+
     task wait_idle(int host, int limit = 20000);
       longint start;
       start = cycle_now;
@@ -468,12 +497,18 @@ package edg_env_pkg;
           tb_error($sformatf("host %0d ERR_LOG 0x%08x without an error", h, value));
       end
       for (int c = 0; c < channels; c++) begin
+        // a WB or EVC of a host that went fatal is granted without memory access or response
         read(creg(c, "EDG_CREG_GRANTS"), value);
-        if (value != int'(edg_mem_count(c, COUNT_COMMANDS)))
-          tb_error(
-              $sformatf(
-              "channel %0d GRANTS %0d, memory saw %0d", c, value, edg_mem_count(c, COUNT_COMMANDS)
-              ));
+        if (value < int'(edg_mem_count(c, COUNT_COMMANDS) + edg_mem_count(c, COUNT_DOWN_GRANTS_CERTAIN)) ||
+            value > int'(edg_mem_count(c, COUNT_COMMANDS) + edg_mem_count(c, COUNT_DOWN_GRANTS_POSSIBLE)))
+          tb_error($sformatf(
+                   "channel %0d GRANTS %0d, memory saw %0d and %0d to %0d WB or EVC of fatal hosts passed decode",
+                   c,
+                   value,
+                   edg_mem_count(c, COUNT_COMMANDS),
+                   edg_mem_count(c, COUNT_DOWN_GRANTS_CERTAIN),
+                   edg_mem_count(c, COUNT_DOWN_GRANTS_POSSIBLE)
+                   ));
         read(creg(c, "EDG_CREG_READS"), value);
         if (value != int'(edg_mem_count(c, COUNT_READS)))
           tb_error($sformatf(

@@ -323,7 +323,7 @@ package edg_pool_tests_pkg;
           env.agent[heir].push(OP_RD,
                                (longint'(index_new) << 24) | (lines[line_number] & 'hFFFFFF));
           env.wait_idle(heir);
-          expect_data(heir, written[line_number], "new owner reads back its own write");
+          env.expect_data(heir, written[line_number], "new owner reads back its own write");
         end
         env.release_extent(1 << heir, index_new);
       end

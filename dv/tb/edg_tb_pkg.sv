@@ -21,6 +21,10 @@ package edg_tb_pkg;
     input int channel,
     input int offset
   );
+  import "DPI-C" function int edg_filter_reg(
+    input int channel,
+    input int offset
+  );
   import "DPI-C" function int edg_host_min_rate_reg(
     input int host,
     input int channel
@@ -50,6 +54,10 @@ package edg_tb_pkg;
     input int hosts,
     input int channels,
     input int trackers
+  );
+  import "DPI-C" function void edg_model_coherent_build(
+    input int sets,
+    input int ways
   );
   import "DPI-C" function void edg_mem_config(
     input int latency,
@@ -119,6 +127,36 @@ package edg_tb_pkg;
     input int load_class,
     input longint cycle
   );
+  import "DPI-C" function int edg_model_ext_begin_coherent(
+    input int     cmd,
+    input int     owners,
+    input int     index,
+    input int     pool_extent,
+    input int     read,
+    input int     write,
+    input int     coherent,
+    input int     init_done,
+    input longint cycle
+  );
+  import "DPI-C" function void edg_model_snoop(
+    input int     host,
+    input int     opcode,
+    input longint host_line,
+    input int     snoop_id,
+    input longint cycle
+  );
+  import "DPI-C" function void edg_model_answer(
+    input int         host,
+    input int         opcode,
+    input int         snoop_id,
+    input bit [511:0] data,
+    input int         poison,
+    input longint     cycle
+  );
+  import "DPI-C" function void edg_model_lost_line(
+    input int     host,
+    input longint host_line
+  );
   import "DPI-C" function void edg_model_host_down(
     input int host,
     input longint cycle
@@ -166,6 +204,7 @@ package edg_tb_pkg;
   );
   import "DPI-C" function void edg_mem_inflight_restart(input int channel);
   import "DPI-C" function int edg_mem_last_read_cycles(input int channel);
+  import "DPI-C" function int edg_mem_last_write_cycles(input int channel);
   import "DPI-C" function int edg_mem_ready(
     input int channel,
     input longint cycle
@@ -234,6 +273,8 @@ package edg_tb_pkg;
   localparam int COUNT_MEM_ERRORS = 2;
   localparam int COUNT_POISON = 3;
   localparam int COUNT_COMMANDS = 4;
+  localparam int COUNT_DOWN_GRANTS_CERTAIN = 5;
+  localparam int COUNT_DOWN_GRANTS_POSSIBLE = 6;
 
   longint cycle_now;
   int tb_errors;
@@ -254,6 +295,56 @@ package edg_tb_pkg;
     VIOLATE_RSP_CREDIT,
     VIOLATE_LINK_DOWN
   } violation_e;
+
+  // host view of a coherent line, as the messages received for it give it
+  localparam int LINE_NONE = 0;
+  localparam int LINE_HOLDER = 1;
+  localparam int LINE_OWNER = 2;
+  localparam int LINE_OWNER_INVALID = 3;
+
+  localparam int OP_RDS = 3;
+  localparam int OP_RDO = 4;
+  localparam int OP_WB = 5;
+  localparam int OP_EVC = 6;
+  localparam int OP_SNP_ACK = 8;
+  localparam int OP_SNP_DATA_ACK = 9;
+  localparam int RSP_SNP_INV = 4;
+  localparam int RSP_SNP_DATA = 5;
+
+  function automatic bit read_credit_op(int op);
+    return op == 0 || op == OP_RDS || op == OP_RDO || op == OP_EVC;
+  endfunction
+
+  typedef struct {
+    int         state;
+    bit         present;
+    bit         dirty;
+    bit [511:0] data;
+    bit         poison;
+    bit [63:0]  written;
+    int         pending_op;
+    bit         giving_up;
+    bit [511:0] kept_data;
+    bit         kept_poison;
+    bit         snooped;
+  } cache_line_t;
+
+  typedef struct {
+    int     opcode;
+    longint line;
+    int     snoop_id;
+    longint cycle;
+  } snoop_seen_t;
+
+  typedef struct {
+    int         opcode;
+    longint     line;
+    int         snoop_id;
+    bit [511:0] data;
+    bit         poison;
+    longint     due;
+    int         kind;
+  } answer_t;
 
   typedef struct {
     int         op;
@@ -374,6 +465,7 @@ package edg_tb_pkg;
     int                         target_channel                   = -1;
     int                         channel_bits;
     longint                     hot_line                         = -1;
+    longint                     hot_lines           [        $];
     bit                         have_next;
     request_t                   next_request;
     int                         data_count;
@@ -405,6 +497,39 @@ package edg_tb_pkg;
     int                         last_opcode;
     int                         last_error;
     int                         last_poison;
+    longint                     last_request_cycle;
+    longint                     last_response_cycle;
+
+    // requests at the port with their cycle in not_before, kept while a test asks for them
+    bit                         log_sends;
+    request_t                   sent_log            [        $];
+
+    // coherent cache, snoops and answers
+    static edg_host_agent       agents              [8];
+    static int                  agent_count;
+    static bit          [511:0] line_value          [longint];
+    cache_line_t                cache               [longint];
+    longint                     tag_line            [TAG_COUNT];
+    longint                     coherent_lines      [        $];
+    int                         coherent_permille                = 0;
+    int                         cache_lines                      = 4;
+    bit                         auto_answer                      = 1'b1;
+    int                         answer_delay_most                = 6;
+    int                         answer_stream;
+    snoop_seen_t                snoops_seen         [        $];
+    answer_t                    answers             [        $];
+    longint                     snoops_taken;
+    longint                     answers_sent;
+    longint                     data_answers;
+    longint                     answer_time_sum;
+    int                         answer_time_most;
+    int                         answer_times;
+    longint                     coherent_sent;
+    int                         cache_errors;
+
+    // stores made only as an RDO's DATA arrives, with data fixed by the host, the line and the fill
+    bit                         store_on_fill;
+    int                         fills               [longint];
 
     function new(int id, virtual edg_host_if vif, int channel_bits);
       this.id = id;
@@ -415,6 +540,401 @@ package edg_tb_pkg;
       next_write_allowance = write_allowance;
       this.stream = id;
       this.channel_bits = channel_bits;
+      answer_stream = 16 + id;
+      cache_lines = 2 + edg_rand_below(answer_stream, 7);
+      answer_delay_most = edg_rand_below(answer_stream, 12);
+      foreach (tag_line[t]) tag_line[t] = -1;
+      agents[id] = this;
+      if (id + 1 > agent_count) agent_count = id + 1;
+    endfunction
+
+    function void cache_error(string message);
+      cache_errors++;
+      tb_error($sformatf("host %0d: %s", id, message));
+    endfunction
+
+    function cache_line_t cache_get(longint line);
+      cache_line_t entry;
+      if (cache.exists(line)) return cache[line];
+      entry.state = LINE_NONE;
+      entry.present = 1'b0;
+      entry.dirty = 1'b0;
+      entry.data = '0;
+      entry.poison = 1'b0;
+      entry.written = '0;
+      entry.pending_op = -1;
+      entry.giving_up = 1'b0;
+      entry.kept_data = '0;
+      entry.kept_poison = 1'b0;
+      entry.snooped = 1'b0;
+      return entry;
+    endfunction
+
+    function int line_state(longint line);
+      return cache_get(line).state;
+    endfunction
+
+    // lines that the host holds in the pool's view and has not begun to give up
+    function int held_count();
+      int count;
+      foreach (cache[line])
+      if (cache[line].state != LINE_NONE && !cache[line].giving_up &&
+          (cache[line].present || cache[line].state != LINE_HOLDER))
+        count++;
+      return count;
+    endfunction
+
+    // a host whose copy may still be used, other than a line being given up
+    static function int usable_other(int host, longint line, bit owners_only);
+      for (int h = 0; h < agent_count; h++) begin
+        cache_line_t entry;
+        if (h == host || agents[h] == null || !agents[h].active) continue;
+        if (!agents[h].cache.exists(line)) continue;
+        entry = agents[h].cache[line];
+        if (entry.giving_up || entry.state == LINE_NONE) continue;
+        if (!owners_only || entry.state == LINE_OWNER || entry.state == LINE_OWNER_INVALID) return h;
+      end
+      return -1;
+    endfunction
+
+    // the state a coherent request leaves, from the messages received for the line
+    function void cache_response(int tag, int opcode, int error, bit [511:0] data, bit poison);
+      longint line;
+      cache_line_t entry;
+      int op;
+      bit decode_error;
+      int other;
+      line = tag_line[tag];
+      tag_line[tag] = -1;
+      if (line < 0) return;
+      entry = cache_get(line);
+      op = tag_op[tag];
+      decode_error = opcode == 2 && (error == 1 || error == 2 || error == 3 || error == 6);
+      entry.pending_op = -1;
+      if (decode_error) begin
+        entry.giving_up = 1'b0;
+        cache[line] = entry;
+        return;
+      end
+      case (op)
+        OP_RDO, OP_RDS: begin
+          other = usable_other(id, line, op == OP_RDS);
+          if (other >= 0)
+            cache_error($sformatf(
+                        "%s of line 0x%09x answered while host %0d still holds it in state %0d",
+                        op == OP_RDO ? "RDO" : "RDS", line, other, agents[other].cache[line].state));
+          if (op == OP_RDO || entry.state == LINE_OWNER || entry.state == LINE_OWNER_INVALID) begin
+            entry.state = opcode == 0 ? LINE_OWNER : LINE_OWNER_INVALID;
+          end else entry.state = LINE_HOLDER;
+          entry.written = '0;
+          entry.dirty = 1'b0;
+          entry.present = opcode == 0;
+          entry.data = data;
+          entry.poison = opcode == 0 ? poison : 1'b1;
+          if (opcode == 0 && !poison && line_value.exists(line) && line_value[line] != data)
+            cache_error($sformatf(
+                        "%s of line 0x%09x returned word0 0x%08x, the latest store left 0x%08x",
+                        op == OP_RDO ? "RDO" : "RDS", line, data[31:0], line_value[line][31:0]));
+          if (store_on_fill && op == OP_RDO && opcode == 0) begin
+            cache[line] = entry;
+            store_data(line, fill_data(line));
+            return;
+          end
+        end
+        1, 2, OP_WB, OP_EVC: begin
+          entry.state = LINE_NONE;
+          entry.present = 1'b0;
+          entry.giving_up = 1'b0;
+          entry.dirty = 1'b0;
+        end
+        default: ;
+      endcase
+      cache[line] = entry;
+    endfunction
+
+    // a snoop at the port, judged against the host's view of the line and answered after a seeded delay
+    function void take_snoop();
+      snoop_seen_t seen;
+      answer_t     answer;
+      cache_line_t entry;
+      seen.opcode = int'(vif.rsp_opcode);
+      seen.line = longint'(vif.rsp_line);
+      seen.snoop_id = int'(vif.rsp_snoop_id);
+      seen.cycle = cycle_now;
+      snoops_seen.push_back(seen);
+      snoops_taken++;
+      if (pool_rsp_credits <= 0) cache_error("got a snoop without a response credit");
+      pool_rsp_credits--;
+      load_class_seen[vif.rsp_load_class]++;
+      edg_model_snoop(id, seen.opcode, seen.line, seen.snoop_id, cycle_now);
+      entry = cache_get(seen.line);
+      answer.opcode = OP_SNP_ACK;
+      answer.line = seen.line;
+      answer.snoop_id = seen.snoop_id;
+      answer.kind = seen.opcode;
+      answer.data = '0;
+      answer.poison = 1'b0;
+      answer.due = cycle_now + 1 + edg_rand_below(answer_stream, answer_delay_most + 1);
+      if (entry.snooped)
+        cache_error($sformatf("a second snoop of line 0x%09x before the first was answered", seen.line));
+      case (entry.state)
+        LINE_NONE:
+        cache_error($sformatf(
+                    "snoop opcode %0d id 0x%03x for line 0x%09x, which the host does not hold",
+                    seen.opcode, seen.snoop_id, seen.line));
+        LINE_HOLDER:
+        if (seen.opcode == RSP_SNP_DATA)
+          cache_error($sformatf("SNP_DATA for line 0x%09x, which the host holds without owning", seen.line));
+        default: answer.opcode = OP_SNP_DATA_ACK;
+      endcase
+      entry.snooped = 1'b1;
+      cache[seen.line] = entry;
+      if (auto_answer) answers.push_back(answer);
+    endfunction
+
+    // the answer takes the line as held when it leaves, and applies the host's new state
+    function void send_answer(answer_t answer);
+      cache_line_t entry;
+      bit          legal;
+
+      // an answer written by a test counts as the host's own only when it names a snoop that
+      // waits for it and has the kind that the host's view asks for; any other makes it fatal
+      if (answer.kind == 0) begin
+        legal = 1'b0;
+        for (int i = snoops_seen.size() - 1; i >= 0 && !legal; i--)
+        if (snoops_seen[i].snoop_id == answer.snoop_id && cache_get(snoops_seen[i].line).snooped) begin
+          entry = cache_get(snoops_seen[i].line);
+          legal = (answer.opcode == OP_SNP_DATA_ACK) ==
+              (entry.state == LINE_OWNER || entry.state == LINE_OWNER_INVALID);
+          if (legal) begin
+            answer.line = snoops_seen[i].line;
+            answer.kind = snoops_seen[i].opcode;
+            foreach (answers[j])
+            if (answers[j].line == answer.line && answers[j].kind != 0) answers.delete(j);
+          end
+        end
+        if (!legal) begin
+          vif.req_valid    = 1'b1;
+          vif.req_opcode   = 4'(answer.opcode);
+          vif.req_tag      = '0;
+          vif.req_line     = '0;
+          vif.req_mask     = '0;
+          vif.req_data     = answer.data;
+          vif.req_poison   = answer.poison;
+          vif.req_snoop_id = 10'(answer.snoop_id);
+          answers_sent++;
+          return;
+        end
+      end
+      entry = cache_get(answer.line);
+      if (answer.opcode == OP_SNP_DATA_ACK && answer.data == '0) begin
+        answer.data = entry.giving_up ? entry.kept_data : entry.data;
+        answer.poison = entry.state == LINE_OWNER_INVALID ? 1'b1 :
+            entry.giving_up ? entry.kept_poison : entry.poison;
+      end
+      vif.req_valid    = 1'b1;
+      vif.req_opcode   = 4'(answer.opcode);
+      vif.req_tag      = '0;
+      vif.req_line     = '0;
+      vif.req_mask     = '0;
+      vif.req_data     = answer.data;
+      vif.req_poison   = answer.poison;
+      vif.req_snoop_id = 10'(answer.snoop_id);
+      answers_sent++;
+      if (answer.opcode == OP_SNP_DATA_ACK) data_answers++;
+
+      // snoop at the port to answer at the port
+      for (int i = snoops_seen.size() - 1; i >= 0; i--)
+      if (snoops_seen[i].snoop_id == answer.snoop_id && snoops_seen[i].line == answer.line) begin
+        int time_taken;
+        time_taken = int'(cycle_now - snoops_seen[i].cycle);
+        answer_time_sum += time_taken;
+        answer_times++;
+        if (time_taken > answer_time_most) answer_time_most = time_taken;
+        break;
+      end
+      edg_model_answer(id, answer.opcode, answer.snoop_id, answer.data, int'(answer.poison), cycle_now);
+      entry.snooped = 1'b0;
+      if (answer.kind == RSP_SNP_DATA && entry.state != LINE_NONE) begin
+        entry.state = LINE_HOLDER;
+        entry.dirty = 1'b0;
+      end else begin
+        entry.state = LINE_NONE;
+        entry.present = 1'b0;
+        entry.dirty = 1'b0;
+      end
+      cache[answer.line] = entry;
+    endfunction
+
+    // an answer written by a test, sent as given at the next free slot of the request lane
+    function void push_answer(int opcode, int snoop_id, bit [511:0] data = '0, bit poison = 1'b0);
+      answer_t answer;
+      answer.opcode = opcode;
+      answer.line = -1;
+      answer.snoop_id = snoop_id;
+      answer.data = data;
+      answer.poison = poison;
+      answer.due = cycle_now;
+      answer.kind = 0;
+      answers.push_back(answer);
+    endfunction
+
+    // the same data in every run that fills the line in the same order
+    function bit [511:0] fill_data(longint line);
+      bit [511:0] data;
+      longint unsigned mixed;
+      int count;
+      count = fills.exists(line) ? fills[line] : 0;
+      fills[line] = count + 1;
+      for (int i = 0; i < 16; i++) begin
+        mixed = longint'(line) * 64'h9E3779B97F4A7C15 ^ (longint'(id) << 56) ^ (longint'(count) << 32) ^ i;
+        mixed = (mixed ^ (mixed >> 29)) * 64'hBF58476D1CE4E5B9;
+        mixed = mixed ^ (mixed >> 32);
+        data[32*i+:32] = mixed[31:0];
+      end
+      data[31:0] = {8'(id), 8'hF0, 16'(count)};
+      return data;
+    endfunction
+
+    // a store of the owner that the pool never sees
+    function void silent_store(longint line);
+      store_data(line, new_data());
+    endfunction
+
+    function void store_data(longint line, bit [511:0] data);
+      cache_line_t entry;
+      entry = cache_get(line);
+      if (entry.state != LINE_OWNER || !entry.present || entry.giving_up || entry.snooped) return;
+      entry.data = data;
+      entry.poison = 1'b0;
+      entry.dirty = 1'b1;
+      entry.written = '1;
+      cache[line] = entry;
+
+      // a write of another host in flight may still discard this store
+      line_value[line] = data;
+      for (int h = 0; h < agent_count; h++)
+      if (h != id && agents[h] != null && agents[h].cache.exists(line) &&
+          (agents[h].cache[line].pending_op == 1 || agents[h].cache[line].pending_op == 2))
+        line_value.delete(line);
+    endfunction
+
+    // the cache's side of a coherent request leaving the port
+    function void cache_send(ref request_t request, input int tag);
+      cache_line_t entry;
+      if (!is_coherent_line(request.line)) return;
+      entry = cache_get(request.line);
+      tag_line[tag] = request.line;
+      entry.pending_op = request.op;
+      case (request.op)
+        OP_WB: begin
+          if (entry.state != LINE_NONE) begin
+            request.data = entry.data;
+            request.poison = entry.state == LINE_OWNER_INVALID ? 1'b1 : entry.poison;
+          end
+          entry.giving_up = 1'b1;
+          entry.kept_data = request.data;
+          entry.kept_poison = request.poison;
+          entry.present = 1'b0;
+        end
+        OP_EVC: begin
+          // a modified line given up by EVC keeps its stores only if a snoop committed first takes it
+          if (entry.dirty && line_value.exists(request.line)) line_value.delete(request.line);
+          entry.giving_up = 1'b1;
+          entry.kept_data = entry.data;
+          entry.kept_poison = entry.state == LINE_OWNER_INVALID ? 1'b1 : entry.poison;
+          entry.present = 1'b0;
+        end
+        1, 2: if (line_value.exists(request.line)) line_value.delete(request.line);
+        default: ;
+      endcase
+      cache[request.line] = entry;
+    endfunction
+
+    // a step prepared while it waited for a credit may no longer fit the line
+    function bit coherent_still_valid(request_t request);
+      cache_line_t entry;
+      if (!is_coherent_line(request.line)) return 1'b1;
+      entry = cache_get(request.line);
+      if (entry.pending_op >= 0 || entry.snooped || entry.giving_up) return 1'b0;
+      case (request.op)
+        OP_RDS: return entry.state == LINE_NONE;
+        OP_RDO: return entry.state == LINE_NONE || entry.state == LINE_HOLDER;
+        OP_WB: return entry.state == LINE_OWNER || entry.state == LINE_OWNER_INVALID;
+        OP_EVC: return entry.state != LINE_NONE && !entry.dirty;
+        default: return request.op == 0 || entry.state == LINE_NONE;
+      endcase
+    endfunction
+
+    function bit is_coherent_line(longint line);
+      foreach (coherent_lines[i]) if (coherent_lines[i] == line) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // one random step on a coherent line (fill, upgrade, store, give back or drop)
+    function bit coherent_request(output request_t request);
+      longint line;
+      cache_line_t entry;
+      int roll;
+      if (coherent_lines.size() == 0) return 1'b0;
+      line = coherent_lines[edg_rand_below(stream, coherent_lines.size())];
+      entry = cache_get(line);
+      if (entry.pending_op >= 0 || entry.snooped || entry.giving_up) return 1'b0;
+      roll = edg_rand_below(stream, 1000);
+      request.line = line;
+      request.mask = '1;
+      request.data = new_data();
+      request.poison = 1'b0;
+      request.not_before = 0;
+      case (entry.state)
+        LINE_NONE: begin
+          if (held_count() >= cache_lines) return drop_one(request);
+          request.op = roll < 400 ? OP_RDS : roll < 800 ? OP_RDO : roll < 880 ? 0 : roll < 940 ? 1 : 2;
+          if (request.op == 2) request.mask = {edg_rand32(stream), edg_rand32(stream)};
+        end
+        LINE_HOLDER: begin
+          if (roll < 250) begin
+            entry.present = 1'b0;
+            cache[line] = entry;
+            return 1'b0;
+          end
+          request.op = roll < 600 ? OP_EVC : roll < 900 ? OP_RDO : 0;
+        end
+        LINE_OWNER: begin
+          if (roll < 450) begin
+            if (!store_on_fill) silent_store(line);
+            return 1'b0;
+          end
+          if (roll < 750) return 1'b0;
+
+          // a clean line goes back by EVC, so two WBs never carry the same data
+          request.op = entry.dirty ? OP_WB : OP_EVC;
+        end
+        default: request.op = OP_WB;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // room in the cache, an owned line given back by WB or EVC and a shared one by EVC or silently
+    function bit drop_one(output request_t request);
+      foreach (cache[line]) begin
+        if (cache[line].state == LINE_NONE || cache[line].giving_up || cache[line].pending_op >= 0 ||
+            cache[line].snooped || (cache[line].state == LINE_HOLDER && !cache[line].present))
+          continue;
+        if (cache[line].state == LINE_HOLDER && edg_rand_below(stream, 2) == 0) begin
+          cache[line].present = 1'b0;
+          return 1'b0;
+        end
+        request.op = cache[line].state == LINE_HOLDER ||
+            (cache[line].state == LINE_OWNER && !cache[line].dirty) ? OP_EVC : OP_WB;
+        request.line = line;
+        request.mask = '1;
+        request.data = '0;
+        request.poison = 1'b0;
+        request.not_before = 0;
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void clear_state();
@@ -426,6 +946,11 @@ package edg_tb_pkg;
       read_pulses = 0;
       write_pulses = 0;
       foreach (tag_busy[t]) tag_busy[t] = 1'b0;
+
+      // an inactive port drops its lines and its unanswered snoops
+      cache.delete();
+      answers.delete();
+      foreach (tag_line[t]) tag_line[t] = -1;
     endfunction
 
     function void set_allowance(int read, int write, longint from);
@@ -449,7 +974,7 @@ package edg_tb_pkg;
 
     function bit can_send(int op);
       if (!active || !link_up || outstanding >= 128 || free_tag() < 0) return 1'b0;
-      if (op == 0) return held_read > 0;
+      if (read_credit_op(op)) return held_read > 0;
       return held_write > 0;
     endfunction
 
@@ -468,6 +993,7 @@ package edg_tb_pkg;
       longint pool;
       int     channel;
       if (hot_line >= 0) return hot_line;
+      if (hot_lines.size() != 0) return hot_lines[edg_rand_below(stream, hot_lines.size())];
       if (unmapped_permille != 0 && edg_rand_below(stream, 1000) < unmapped_permille)
         return (longint'(unmapped_index) << 24) | longint'(edg_rand32(stream) & 'hFFFFFF);
       pick   = edg_rand_below(stream, extent_index.size());
@@ -523,6 +1049,13 @@ package edg_tb_pkg;
       if (!expect_down && !reset_in_progress)
         tb_error($sformatf("host %0d went inactive without a cause", id));
       went_down++;
+
+      // a line that the host owned, or was taking, may be poisoned for it
+      if (!reset_in_progress)
+        foreach (cache[line])
+        if (cache[line].state == LINE_OWNER || cache[line].state == LINE_OWNER_INVALID ||
+            cache[line].pending_op == OP_RDO || cache[line].pending_op == OP_RDS || cache[line].giving_up)
+          edg_model_lost_line(id, line);
       if (!reset_in_progress) edg_model_host_down(id, cycle_now);
       clear_state();
       expect_down = 1'b0;
@@ -544,10 +1077,12 @@ package edg_tb_pkg;
       edg_model_response(id, tag, opcode, vif.rsp_data, int'(vif.rsp_poison), error,
                          int'(vif.rsp_load_class), cycle_now);
       last_data   = vif.rsp_data;
+      last_response_cycle = cycle_now;
       last_opcode = opcode;
       last_error  = error;
       last_poison = int'(vif.rsp_poison);
       if (!tag_busy[tag]) return;
+      cache_response(tag, opcode, error, vif.rsp_data, vif.rsp_poison);
       tag_busy[tag] = 1'b0;
       outstanding--;
       answered++;
@@ -593,6 +1128,7 @@ package edg_tb_pkg;
                    vif.rsp_opcode,
                    vif.rsp_tag
                    ));
+        else if (vif.rsp_opcode == 3'(RSP_SNP_INV) || vif.rsp_opcode == 3'(RSP_SNP_DATA)) take_snoop();
         else take_response();
       end
       if (vif.read_credit === 1'b1) begin
@@ -619,20 +1155,30 @@ package edg_tb_pkg;
 
     function void send(request_t request, int tag, int opcode);
       vif.req_valid  = 1'b1;
-      vif.req_opcode = 3'(opcode);
+      vif.req_opcode = 4'(opcode);
       vif.req_tag    = 8'(tag);
       vif.req_line   = 36'(request.line);
       vif.req_mask   = request.op == 2 ? request.mask : '1;
       vif.req_data   = request.data;
       vif.req_poison = request.poison;
+      vif.req_snoop_id = '0;
     endfunction
 
     function void send_request(request_t request);
       int tag;
       tag = free_tag();
+      cache_send(request, tag);
+      if (request.op >= OP_RDS) coherent_sent++;
       send(request, tag, request.op);
       tag_busy[tag] = 1'b1;
       tag_sent[tag] = cycle_now;
+      last_request_cycle = cycle_now;
+      if (log_sends) begin
+        request_t logged;
+        logged = request;
+        logged.not_before = cycle_now;
+        sent_log.push_back(logged);
+      end
       tag_op[tag] = request.op;
       tag_channel[tag] = -1;
       if (measure) begin
@@ -642,7 +1188,7 @@ package edg_tb_pkg;
       end
       outstanding++;
       sent++;
-      if (request.op == 0) held_read--;
+      if (read_credit_op(request.op)) held_read--;
       else held_write--;
       edg_model_request(id, tag, request.op, request.line, longint'(request.mask), request.data,
                         int'(request.poison), cycle_now);
@@ -662,7 +1208,9 @@ package edg_tb_pkg;
         end
         VIOLATE_OPCODE: begin
           if (held_read == 0 || held_write == 0 || free_tag() < 0) return 1'b0;
-          send(request, free_tag(), 3 + edg_rand_below(stream, 5));
+          // 7 and 10 to 15 are unknown, 3 to 6 and the answers are not
+          tag = edg_rand_below(stream, 7);
+          send(request, free_tag(), tag == 0 ? 7 : 9 + tag);
         end
         VIOLATE_TAG_BUSY: begin
           longint newest;
@@ -748,6 +1296,16 @@ package edg_tb_pkg;
         poke = 1'b0;
         return;
       end
+
+      // answers go ahead of requests, the oldest due one each cycle
+      foreach (answers[i])
+      if (answers[i].due <= cycle_now) begin
+        answer_t answer;
+        answer = answers[i];
+        answers.delete(i);
+        send_answer(answer);
+        return;
+      end
       if (queue.size() != 0) begin
         if (queue[0].not_before <= cycle_now && can_send(queue[0].op)) begin
           if (queue[0].not_before != 0 && queue[0].not_before != cycle_now) late_sends++;
@@ -758,11 +1316,18 @@ package edg_tb_pkg;
       if (!random_on) return;
       if (!have_next) begin
         if (send_permille < 1000 && edg_rand_below(stream, 1000) >= send_permille) return;
-        next_request = random_request();
+        if (coherent_permille != 0 && edg_rand_below(stream, 1000) < coherent_permille) begin
+          if (!coherent_request(next_request)) return;
+        end else next_request = random_request();
         have_next = 1'b1;
       end
       // a greedy host sends the other kind rather than wait for a credit
-      if (greedy && !can_send(next_request.op) && can_send(next_request.op == 0 ? 1 : 0)) begin
+      if (!coherent_still_valid(next_request)) begin
+        have_next = 1'b0;
+        return;
+      end
+      if (greedy && next_request.op < OP_RDS && !can_send(next_request.op) &&
+          can_send(next_request.op == 0 ? 1 : 0)) begin
         next_request.op   = next_request.op == 0 ? 1 : 0;
         next_request.mask = '1;
       end
@@ -782,6 +1347,7 @@ package edg_tb_pkg;
       vif.req_mask = '0;
       vif.req_data = '0;
       vif.req_poison = 1'b0;
+      vif.req_snoop_id = '0;
       forever begin
         @(posedge vif.clk);
         sample ();
@@ -800,6 +1366,9 @@ package edg_tb_pkg;
 
     function void start_measure();
       measure = 1'b1;
+      answer_time_sum = 0;
+      answer_time_most = 0;
+      answer_times = 0;
       served_lines = 0;
       latencies.delete();
       latency_channels.delete();
@@ -864,7 +1433,8 @@ package edg_tb_pkg;
     // a response frees its tag before a request of the same cycle takes it again
     function void record_port();
       int slot;
-      if (vif.rsp_valid === 1'b1 && vif.active === 1'b1) begin
+      // snoops and answers carry no tag
+      if (vif.rsp_valid === 1'b1 && vif.active === 1'b1 && vif.rsp_opcode < 3'(RSP_SNP_INV)) begin
         slot = record_slot[vif.rsp_tag];
         if (slot >= 0) begin
           recorded[slot].answered   = 1'b1;
@@ -875,7 +1445,7 @@ package edg_tb_pkg;
           record_slot[vif.rsp_tag]  = -1;
         end
       end
-      if (vif.req_valid === 1'b1) begin
+      if (vif.req_valid === 1'b1 && vif.req_opcode < 4'(OP_SNP_ACK)) begin
         stream_entry_t entry;
         entry.request.op         = int'(vif.req_opcode);
         entry.request.line       = longint'(vif.req_line);
@@ -915,7 +1485,8 @@ package edg_tb_pkg;
 
     task reissue_run(request_t requests[$], int generation, int gap_permille, int gap_most);
       foreach (requests[i]) begin
-        while (queue.size() != 0 || (reissue_pause_at >= 0 && i >= reissue_pause_at)) begin
+        while (queue.size() != 0 || (reissue_pause_at >= 0 && i >= reissue_pause_at) ||
+               coherent_line_busy(requests[i].line)) begin
           @(posedge vif.clk);
           if (generation != reissue_generation) return;
         end
@@ -927,6 +1498,15 @@ package edg_tb_pkg;
         reissue_left--;
       end
     endtask
+
+    // a coherent step left only once the host's earlier step on the line had its response and
+    // no snoop of the line was waiting, so a replayed step must wait for the same
+    function bit coherent_line_busy(longint line);
+      cache_line_t entry;
+      if (!is_coherent_line(line)) return 1'b0;
+      entry = cache_get(line);
+      return entry.pending_op >= 0 || entry.giving_up || entry.snooped;
+    endfunction
 
     function void stop_reissue();
       reissue_generation++;

@@ -22,20 +22,6 @@ package edg_tests_pkg;
       return env.line_on(host, index, env.random_offset(), channel);
     endfunction
 
-    task expect_data(int host, bit [511:0] expected, string what);
-      if (env.agent[host].last_opcode != hdr(
-              "EDG_RSP_DATA"
-          ) || env.agent[host].last_data != expected)
-        tb_error($sformatf(
-                 "%s: host %0d read opcode %0d word0 0x%08x, expected DATA word0 0x%08x",
-                 what,
-                 host,
-                 env.agent[host].last_opcode,
-                 env.agent[host].last_data[31:0],
-                 expected[31:0]
-                 ));
-    endtask
-
     task set_trace_base(int base);
       env.write(hdr("EDG_REG_TRACE_BASE"), base);
       env.commit();
@@ -62,11 +48,6 @@ package edg_tests_pkg;
         "fairness_no_ceiling":      fairness(name, '{1, 2, 1, 2, 1, 2, 1, 2});
         "isolation_p99":            isolation_p99();
         "utilization_uniform":      utilization_uniform();
-        "extent_coherent_refusals", "extent_coherent_release", "extent_coherent_reset": begin
-          edg_coherent_extent_tests_pkg::edg_coherent_extent_tests coherent;
-          coherent = new(env);
-          coherent.run(name);
-        end
         default: begin
           $error("unknown test %s", name);
           $fatal(1, "TEST %s FAILED", name);
@@ -177,7 +158,7 @@ package edg_tests_pkg;
       longint elapsed;
       longint seen;
       env.check_unmapped('h030);
-      env.check_unmapped('h050);
+      env.check_unmapped('h060);
       if (env.hosts < 8) env.check_unmapped(edg_host_reg(env.hosts, hdr("EDG_HREG_WEIGHT")));
       if (env.channels < 4)
         env.check_unmapped(edg_channel_reg(env.channels, hdr("EDG_CREG_READS")));
@@ -302,7 +283,7 @@ package edg_tests_pkg;
         env.wait_idle(writer);
         env.agent[reader].push(OP_RD, line);
         env.wait_idle(reader);
-        expect_data(reader, expected, "read after another host's write");
+        env.expect_data(reader, expected, "read after another host's write");
       end
       env.finish("read_after_other_write");
     endtask
@@ -326,7 +307,7 @@ package edg_tests_pkg;
         end
         env.agent[0].push(OP_RD, line);
         env.wait_idle(0);
-        expect_data(0, expected, "masked writes from one host");
+        env.expect_data(0, expected, "masked writes from one host");
       end
 
       // hosts on disjoint bytes of one shared line, in any order
@@ -349,7 +330,7 @@ package edg_tests_pkg;
         for (int h = 0; h < env.hosts; h++) env.wait_idle(h);
         env.agent[0].push(OP_RD, line);
         env.wait_idle(0);
-        expect_data(0, expected, "masked writes from several hosts on disjoint bytes");
+        env.expect_data(0, expected, "masked writes from several hosts on disjoint bytes");
       end
       env.finish("masked_writes_one_line");
     endtask
@@ -969,6 +950,9 @@ package edg_tests_pkg;
       edg_mem_config(100, 20, 0, 0);
       env.bring_up();
       for (int h = 0; h < env.hosts; h++) env.write(env.hreg(h, "EDG_HREG_WEIGHT"), weights[h]);
+      // No extent is coherent, so the eviction requester keeps the least reserve. At its reset
+      // value the small build's borrowing host is held by the tracker entries below its share.
+      env.write(hdr("EDG_REG_EVICT_RESERVE"), 1);
       env.commit();
       for (int h = 0; h < env.hosts; h++) saturate(h);
       env.cycles(3000);

@@ -10,11 +10,14 @@ module tb_edg
   import edg_replay_tests_pkg::*;
   import edg_capture_rule_tests_pkg::*;
   import edg_cover_tests_pkg::*;
+  import edg_coherent_model_tests_pkg::*;
 #(
     parameter int NUM_HOSTS = 8,
     parameter int NUM_CHANNELS = 4,
     parameter int TRACKERS = 192,
-    parameter int LOG_RECORDS = 8192
+    parameter int LOG_RECORDS = 8192,
+    parameter int FILTER_SETS = 1024,
+    parameter int FILTER_WAYS = 8
 );
 
   localparam int HALF_PERIOD = 1390;
@@ -34,6 +37,7 @@ module tb_edg
   wire [   NUM_HOSTS-1:0][      MASK_W-1:0] req_mask;
   wire [   NUM_HOSTS-1:0][      DATA_W-1:0] req_data;
   wire [   NUM_HOSTS-1:0]                   req_poison;
+  wire [   NUM_HOSTS-1:0][  SNOOP_ID_W-1:0] req_snoop_id;
   wire [   NUM_HOSTS-1:0]                   read_credit;
   wire [   NUM_HOSTS-1:0]                   write_credit;
   wire [   NUM_HOSTS-1:0]                   rsp_valid;
@@ -42,6 +46,8 @@ module tb_edg
   wire [   NUM_HOSTS-1:0][      DATA_W-1:0] rsp_data;
   wire [   NUM_HOSTS-1:0]                   rsp_poison;
   wire [   NUM_HOSTS-1:0][     ERROR_W-1:0] rsp_error;
+  wire [   NUM_HOSTS-1:0][ HOST_LINE_W-1:0] rsp_line;
+  wire [   NUM_HOSTS-1:0][  SNOOP_ID_W-1:0] rsp_snoop_id;
   wire [   NUM_HOSTS-1:0][LOAD_CLASS_W-1:0] rsp_load_class;
   wire [   NUM_HOSTS-1:0]                   rsp_credit;
   wire [   NUM_HOSTS-1:0]                   link_up;
@@ -87,7 +93,9 @@ module tb_edg
       .NUM_HOSTS(NUM_HOSTS),
       .NUM_CHANNELS(NUM_CHANNELS),
       .TRACKERS(TRACKERS),
-      .LOG_RECORDS(LOG_RECORDS)
+      .LOG_RECORDS(LOG_RECORDS),
+      .FILTER_SETS(FILTER_SETS),
+      .FILTER_WAYS(FILTER_WAYS)
   )
 `endif
   dut (
@@ -100,6 +108,7 @@ module tb_edg
       .host_pool_req_mask_i(req_mask),
       .host_pool_req_data_i(req_data),
       .host_pool_req_poison_i(req_poison),
+      .host_pool_req_snoop_id_i(req_snoop_id),
       .pool_host_read_credit_o(read_credit),
       .pool_host_write_credit_o(write_credit),
       .pool_host_rsp_valid_o(rsp_valid),
@@ -108,6 +117,8 @@ module tb_edg
       .pool_host_rsp_data_o(rsp_data),
       .pool_host_rsp_poison_o(rsp_poison),
       .pool_host_rsp_error_o(rsp_error),
+      .pool_host_rsp_line_o(rsp_line),
+      .pool_host_rsp_snoop_id_o(rsp_snoop_id),
       .pool_host_rsp_load_class_o(rsp_load_class),
       .host_pool_rsp_credit_i(rsp_credit),
       .host_pool_link_up_i(link_up),
@@ -167,6 +178,7 @@ module tb_edg
     assign req_mask[h]            = host[h].req_mask;
     assign req_data[h]            = host[h].req_data;
     assign req_poison[h]          = host[h].req_poison;
+    assign req_snoop_id[h]        = host[h].req_snoop_id;
     assign rsp_credit[h]          = host[h].rsp_credit;
     assign link_up[h]             = host[h].link_up;
     assign host[h].read_credit    = read_credit[h];
@@ -177,21 +189,24 @@ module tb_edg
     assign host[h].rsp_data       = rsp_data[h];
     assign host[h].rsp_poison     = rsp_poison[h];
     assign host[h].rsp_error      = rsp_error[h];
+    assign host[h].rsp_line       = rsp_line[h];
+    assign host[h].rsp_snoop_id   = rsp_snoop_id[h];
     assign host[h].rsp_load_class = rsp_load_class[h];
     assign host[h].active         = active[h];
     initial host_vif[h] = host[h];
 
-    // responses seen at the port
+    // responses seen at the port. Every sample is gated with the reset, because the flops hold
+    // random values until the first edge in reset and would count as hits.
     covergroup response_cover @(posedge clk);
       option.per_instance = 1;
-      opcode: coverpoint rsp_opcode[h] iff (rsp_valid[h]) {
-        bins data = {0}; bins cmp = {1}; bins err = {2};
+      opcode: coverpoint rsp_opcode[h] iff (ctrl.rst_n === 1'b1 && rsp_valid[h]) {
+        bins data = {0}; bins cmp = {1}; bins err = {2}; bins snp_inv = {4}; bins snp_data = {5};
       }
-      error: coverpoint rsp_error[h] iff (rsp_valid[h] && rsp_opcode[h] == 2) {
-        bins code[] = {[1 : 5]};
+      error: coverpoint rsp_error[h] iff (ctrl.rst_n === 1'b1 && rsp_valid[h] && rsp_opcode[h] == 2) {
+        bins code[] = {[1 : 6]};
       }
-      load_class: coverpoint rsp_load_class[h] iff (rsp_valid[h]) {bins class_code[] = {[0 : 3]};}
-      poison: coverpoint rsp_poison[h] iff (rsp_valid[h] && rsp_opcode[h] == 0);
+      load_class: coverpoint rsp_load_class[h] iff (ctrl.rst_n === 1'b1 && rsp_valid[h]) {bins class_code[] = {[0 : 3]};}
+      poison: coverpoint rsp_poison[h] iff (ctrl.rst_n === 1'b1 && rsp_valid[h] && rsp_opcode[h] == 0);
       opcode_by_class: cross opcode, load_class;
     endgroup
 
@@ -200,19 +215,19 @@ module tb_edg
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_memory
 
-    // memory answers and back-pressure
+    // memory answers and back-pressure, gated with the reset
     covergroup memory_cover @(posedge clk);
       option.per_instance = 1;
-      rresp: coverpoint rresp[c] iff (rvalid[c] && rready[c]);
-      bresp: coverpoint bresp[c] iff (bvalid[c] && bready[c]);
-      ruser: coverpoint ruser[c] iff (rvalid[c] && rready[c]);
+      rresp: coverpoint rresp[c] iff (ctrl.rst_n === 1'b1 && rvalid[c] && rready[c]);
+      bresp: coverpoint bresp[c] iff (ctrl.rst_n === 1'b1 && bvalid[c] && bready[c]);
+      ruser: coverpoint ruser[c] iff (ctrl.rst_n === 1'b1 && rvalid[c] && rready[c]);
       ar_stalled: coverpoint {
         arvalid[c], arready[c]
-      } {
+      } iff (ctrl.rst_n === 1'b1) {
         bins stalled = {2'b10}; bins taken = {2'b11};
       }
-      w_stalled: coverpoint {wvalid[c], wready[c]} {bins stalled = {2'b10}; bins taken = {2'b11};}
-      wstrb_full: coverpoint (wstrb[c] == '1) iff (wvalid[c] && wready[c]);
+      w_stalled: coverpoint {wvalid[c], wready[c]} iff (ctrl.rst_n === 1'b1) {bins stalled = {2'b10}; bins taken = {2'b11};}
+      wstrb_full: coverpoint (wstrb[c] == '1) iff (ctrl.rst_n === 1'b1 && wvalid[c] && wready[c]);
     endgroup
 
     memory_cover memory_events = new();
@@ -256,8 +271,8 @@ module tb_edg
     );
   end
 
-  edg_env        env;
-  edg_cover_tests tests;
+  edg_env            env;
+  edg_coherent_model_tests tests;
 
   // cycle count, watchdog, model errors
   longint        cycle_limit;
@@ -311,6 +326,9 @@ module tb_edg
         test_name, seed, NUM_HOSTS, NUM_CHANNELS, TRACKERS, cycle_limit);
     edg_model_init(seed, NUM_HOSTS, NUM_CHANNELS, TRACKERS);
     env = new(NUM_HOSTS, NUM_CHANNELS, TRACKERS, LOG_RECORDS, seed, ctrl, apb);
+    edg_model_coherent_build(FILTER_SETS, FILTER_WAYS);
+    env.filter_sets = FILTER_SETS;
+    env.filter_ways = FILTER_WAYS;
     env.apb.idle();
     for (int h = 0; h < NUM_HOSTS; h++) env.agent[h] = new(h, host_vif[h], env.channel_bits);
     repeat (3) @(posedge clk);
