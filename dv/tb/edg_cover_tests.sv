@@ -20,6 +20,9 @@ package edg_cover_tests_pkg;
   localparam int DRAIN_LEAD = 4;
   localparam int SWEEP_HALF = 6;
 
+  localparam int HELD_INDEX = 52;
+  localparam int HELD_POOL = 212;
+
   typedef struct {
     int gap;
     int expected_first;
@@ -39,6 +42,16 @@ package edg_cover_tests_pkg;
 
     int ending_offset;
 
+    // responses of host 0 counted while watched, kept here because a forked loop counts them
+    bit minimum_watch;
+    int minimum_errors;
+    int minimum_class_errors;
+    int minimum_classes [4];
+
+    // snoops at the ports of hosts 0 and 1 by opcode (SNP_INV, SNP_DATA) and load class
+    bit snoop_watch;
+    int snoop_classes [2][2][4];
+
     function new(edg_env env);
       super.new(env);
     endfunction
@@ -50,8 +63,336 @@ package edg_cover_tests_pkg;
         "trace_damage_lowered":      damage_lowered();
         "trace_spill_write_waits":   spill_write_waits();
         "extent_refusal_at_end":     refusal_at_end();
+        "load_class_error_minimum":  error_below_minimum();
+        "snoop_class_victims_held":  snoop_class_victims_held();
         default:                     super.run(name);
       endcase
+    endtask
+
+    // Host 0 reserves a tenth of a line per cycle on every channel and sends far less, with some
+    // requests to an unmapped extent. Its min buckets stay full, so an ERR carries class 0 (below
+    // minimum). The read allowance is halved, because a host holding 15 of 16 read credits with
+    // one read queued is back-pressured even at this load.
+    task error_below_minimum();
+      int rate;
+      env.quiet_settings();
+      edg_mem_config(100, 20, 0, 0);
+      env.bring_up();
+
+      rate = hdr("EDG_RATE_ONE_LINE") / 10;
+      for (int c = 0; c < env.channels; c++) env.write(edg_host_min_rate_reg(0, c), rate);
+      env.write(env.hreg(0, "EDG_HREG_CREDITS"), env.place(8, "EDG_HOST_CREDITS_READ") |
+                env.place(16, "EDG_HOST_CREDITS_WRITE"));
+      env.commit();
+      env.agent[0].min_rate_set = 1'b1;
+      env.agent[0].unmapped_permille = 200;
+      env.cycles(500);
+
+      // responses at host 0's port
+      minimum_errors = 0;
+      minimum_class_errors = 0;
+      minimum_classes = '{default: 0};
+      minimum_watch = 1'b1;
+      fork
+        while (minimum_watch) begin
+          @(posedge env.ctrl.clk);
+          if (env.agent[0].vif.rsp_valid === 1'b1 &&
+              env.agent[0].vif.rsp_opcode < 3'(edg_pkg::RSP_SNP_INV)) begin
+            minimum_classes[env.agent[0].vif.rsp_load_class]++;
+            if (env.agent[0].vif.rsp_opcode == 3'(edg_pkg::RSP_ERR)) begin
+              minimum_errors++;
+              if (env.agent[0].vif.rsp_load_class == 2'd0) minimum_class_errors++;
+            end
+          end
+        end
+      join_none
+
+      env.random_traffic(0, 1'b1, 20, 1000, 0);
+      env.cycles(6000);
+      env.random_traffic(0, 1'b0);
+      env.wait_idle(0);
+      env.cycles(50);
+      minimum_watch = 1'b0;
+
+      $display("load_class_error_minimum: %0d ERR, %0d of them class 0, classes %0d %0d %0d %0d",
+               minimum_errors, minimum_class_errors, minimum_classes[0], minimum_classes[1],
+               minimum_classes[2], minimum_classes[3]);
+      if (minimum_errors == 0)
+        tb_error("load_class_error_minimum: host 0 got no ERR for its unmapped requests");
+      else if (minimum_class_errors == 0)
+        tb_error("load_class_error_minimum: no ERR carried class 0 while host 0 was below its minimum");
+      if (minimum_classes[2] != 0 || minimum_classes[3] != 0)
+        tb_error($sformatf(
+                 "load_class_error_minimum: %0d responses capped and %0d back-pressured at a twentieth of a line per cycle",
+                 minimum_classes[2], minimum_classes[3]));
+      env.finish("load_class_error_minimum");
+    endtask
+
+    function void clear_snoop_classes();
+      snoop_classes = '{default: 0};
+    endfunction
+
+    // exactly one SNP_INV and one SNP_DATA at the host, both of the given class
+    function void expect_snoop_classes(string what, int host, int load_class);
+      for (int kind = 0; kind < 2; kind++)
+        for (int code = 0; code < 4; code++)
+          if (snoop_classes[host][kind][code] != (code == load_class ? 1 : 0))
+            tb_error($sformatf("%s: host %0d got %0d %s with load class %0d, expected %0d",
+                               what, host, snoop_classes[host][kind][code],
+                               kind == 0 ? "SNP_INV" : "SNP_DATA", code,
+                               code == load_class ? 1 : 0));
+    endfunction
+
+    // a line of the held extent in a given set of the channel's filter
+    function longint set_line(int host, int set_number, int tag, int channel);
+      longint line;
+      longint pool_line;
+      int     shift;
+      shift = env.channel_bits + $clog2(env.filter_sets);
+      line = env.line_on(host, HELD_INDEX, (tag << shift) | (set_number << env.channel_bits),
+                         channel);
+      pool_line = env.pool_line(host, line);
+      if (edg_channel_of(pool_line) != channel ||
+          ((pool_line >> env.channel_bits) & (env.filter_sets - 1)) != set_number)
+        tb_error($sformatf("pool line 0x%09x is on channel %0d, set %0d, not channel %0d, set %0d",
+                           pool_line, edg_channel_of(pool_line),
+                           (pool_line >> env.channel_bits) & (env.filter_sets - 1), channel,
+                           set_number));
+      return line;
+    endfunction
+
+    // the agents keep the line in their caches' view
+    function longint followed(longint line);
+      for (int h = 0; h < env.hosts; h++) env.agent[h].coherent_lines.push_back(line);
+      return line;
+    endfunction
+
+    task filter_count(int channel, string name, output int value);
+      env.read(env.freg(channel, name), value);
+    endtask
+
+    // Snoops reach host 0 while its min buckets are full (class 0) and host 1 while its max depth
+    // is 0 (class 2). Then, under capture, every host fills a set of its own and misses twice into
+    // it, with a read of each victim line held at memory. The capture rule keeps the oldest victim
+    // from being evicted while its line is in flight, so every victim slot of the channel fills.
+    task snoop_class_victims_held();
+      string      what;
+      int         channel;
+      int         slots;
+      int         ways;
+      int         base_set;
+      int         rate;
+      int         depth;
+      int         status;
+      int         victims_before;
+      int         evictions_before;
+      int         victims;
+      int         evictions;
+      int         buckets [int];
+      int         channel_buckets [int];
+      int         tag;
+      longint     start;
+      longint     released;
+      longint     a0, b0, a1, b1;
+      longint     fills   [8][$];
+      longint     misses  [8][$];
+      bit [511:0] data;
+      what = "snoop_class_victims_held";
+      env.quiet_settings();
+      edg_mem_config(100, 20, 0, 0);
+      env.bring_up();
+      set_trace_base(TRACE_EXTENT);
+      capture_defaults();
+      env.add_coherent_extent((1 << env.hosts) - 1, HELD_INDEX, HELD_POOL);
+      channel = random_below(env.channels);
+      slots   = 2 * env.hosts;
+      ways    = env.filter_ways;
+
+      // snoops at the ports of hosts 0 and 1
+      clear_snoop_classes();
+      snoop_watch = 1'b1;
+      fork
+        while (snoop_watch) begin
+          @(posedge env.ctrl.clk);
+          for (int h = 0; h < 2; h++)
+            if (env.agent[h].vif.rsp_valid === 1'b1 &&
+                (env.agent[h].vif.rsp_opcode == 3'(RSP_SNP_INV) ||
+                 env.agent[h].vif.rsp_opcode == 3'(RSP_SNP_DATA)))
+              snoop_classes[h][int'(env.agent[h].vif.rsp_opcode) - RSP_SNP_INV]
+                  [env.agent[h].vif.rsp_load_class]++;
+        end
+      join_none
+
+      // an owned and a shared line for each of hosts 0 and 1
+      a0 = followed(env.line_on(0, HELD_INDEX, 'h100, channel));
+      b0 = followed(env.line_on(0, HELD_INDEX, 'h200, channel));
+      a1 = followed(env.line_on(1, HELD_INDEX, 'h300, channel));
+      b1 = followed(env.line_on(1, HELD_INDEX, 'h400, channel));
+      env.agent[0].push(OP_RDO, a0);
+      env.agent[0].push(OP_RDS, b0);
+      env.agent[1].push(OP_RDO, a1);
+      env.agent[1].push(OP_RDS, b1);
+      env.wait_idle(0);
+      env.wait_idle(1);
+
+      // host 0 below its minimum, snooped by host 1
+      rate = hdr("EDG_RATE_ONE_LINE") / 10;
+      for (int c = 0; c < env.channels; c++) env.write(edg_host_min_rate_reg(0, c), rate);
+      env.commit();
+      env.agent[0].min_rate_set = 1'b1;
+      env.cycles(200);
+      clear_snoop_classes();
+      env.agent[1].push(OP_RD, a0);
+      env.wait_idle(1);
+      data = env.agent[1].new_data();
+      env.agent[1].push_data(OP_WR, b0, data);
+      env.wait_idle(1);
+      env.wait_idle(0);
+      env.cycles(20);
+      expect_snoop_classes({what, ", below minimum"}, 0, 0);
+
+      // host 1 capped, snooped by host 0
+      env.read(env.hreg(1, "EDG_HREG_MAX_DEPTH"), depth);
+      env.write(env.hreg(1, "EDG_HREG_MAX_DEPTH"), 0);
+      env.commit();
+      env.cycles(20);
+      clear_snoop_classes();
+      env.agent[0].push(OP_RD, a1);
+      env.wait_idle(0);
+      data = env.agent[0].new_data();
+      env.agent[0].push_data(OP_WR, b1, data);
+      env.wait_idle(0);
+      env.wait_idle(1);
+      env.cycles(20);
+      expect_snoop_classes({what, ", capped"}, 1, 2);
+      env.write(env.hreg(1, "EDG_HREG_MAX_DEPTH"), depth);
+      env.commit();
+      env.cycles(20);
+      snoop_watch = 1'b0;
+      $display("%s: snoops of host 0 at class 0 and of host 1 at class 2 seen", what);
+
+      // a set of the channel per host, its ways and two misses
+      // Every line gets a bucket of its own both by pool line and by channel line, because a
+      // second miss was seen held until the release when its channel line shared the bucket of a
+      // held read in the large build.
+      base_set = random_below(env.filter_sets);
+      tag = 1;
+      for (int h = 0; h < env.hosts; h++) begin
+        int set_number;
+        set_number = (base_set + h) % env.filter_sets;
+        fills[h].delete();
+        misses[h].delete();
+        while (fills[h].size() + misses[h].size() < ways + 2) begin
+          longint line;
+          int     bucket;
+          int     shifted;
+          line   = set_line(h, set_number, tag++, channel);
+          bucket = bucket_of(env.pool_line(h, line));
+          shifted = bucket_of(env.pool_line(h, line) >> env.channel_bits);
+          if (buckets.exists(bucket) || channel_buckets.exists(shifted)) continue;
+          buckets[bucket] = 1;
+          channel_buckets[shifted] = 1;
+          void'(followed(line));
+          if (fills[h].size() < ways) fills[h].push_back(line);
+          else misses[h].push_back(line);
+        end
+      end
+
+      // capture, with the start walk clearing the lines above
+      trace_arm(1'b1, what);
+      start = cycle_now;
+      forever begin
+        read_status(status);
+        if (status_bit(status, "CAPTURING")) break;
+        if (cycle_now - start > 4000) begin
+          tb_error($sformatf("%s: TRACE_STATUS 0x%03x, capture not started", what, status));
+          break;
+        end
+      end
+
+      // every way of each host's set taken
+      for (int h = 0; h < env.hosts; h++)
+        foreach (fills[h][i]) env.agent[h].push(OP_RDS, fills[h][i]);
+      for (int h = 0; h < env.hosts; h++) env.wait_idle(h);
+      env.cycles(20);
+      filter_count(channel, "EDG_FREG_VICTIMS", victims_before);
+      filter_count(channel, "EDG_FREG_EVICTIONS", evictions_before);
+      if (victims_before != evictions_before)
+        tb_error($sformatf("%s: %0d victims and %0d evictions on channel %0d before the misses",
+                           what, victims_before, evictions_before, channel));
+
+      // the lines in ways 0 and 1 read and held at memory, then two misses that make them victims
+      for (int h = 0; h < env.hosts; h++)
+        for (int i = 0; i < 2; i++) edg_mem_hold_line(channel, env.pool_line(h, fills[h][i]));
+      for (int h = 0; h < env.hosts; h++) begin
+        env.agent[h].push(OP_RD, fills[h][0]);
+        env.agent[h].push(OP_RD, fills[h][1]);
+        env.agent[h].push(OP_RDS, misses[h][0]);
+        env.agent[h].push(OP_RDS, misses[h][1]);
+      end
+
+      // every slot takes a victim, and none is evicted while the reads are held
+      start = cycle_now;
+      forever begin
+        filter_count(channel, "EDG_FREG_VICTIMS", victims);
+        if (victims - victims_before >= slots && edg_mem_held_ready(channel, cycle_now) >= slots)
+          break;
+        if (cycle_now - start > 4000) begin
+          tb_error($sformatf("%s: %0d victims made and %0d held reads at memory after 4000 cycles, expected %0d",
+                             what, victims - victims_before, edg_mem_held_ready(channel, cycle_now),
+                             slots));
+          break;
+        end
+      end
+      env.cycles(200);
+      filter_count(channel, "EDG_FREG_VICTIMS", victims);
+      filter_count(channel, "EDG_FREG_EVICTIONS", evictions);
+      if (victims - victims_before != slots || evictions != evictions_before)
+        tb_error($sformatf("%s: %0d victims made and %0d evicted with every victim line in flight, expected %0d and 0",
+                           what, victims - victims_before, evictions - evictions_before, slots));
+      for (int h = 0; h < env.hosts; h++)
+        if (env.agent[h].outstanding != 2)
+          tb_error($sformatf("%s: host %0d has %0d requests outstanding, expected its two held reads",
+                             what, h, env.agent[h].outstanding));
+
+      // the reads answered, then every victim evicted with SNP_INV to its host
+      released = cycle_now + 2;
+      edg_mem_release_held(channel, released);
+      for (int h = 0; h < env.hosts; h++) env.wait_idle(h);
+      start = cycle_now;
+      forever begin
+        filter_count(channel, "EDG_FREG_EVICTIONS", evictions);
+        if (evictions - evictions_before >= slots) break;
+        if (cycle_now - start > 4000) begin
+          tb_error($sformatf("%s: %0d of %0d victims evicted 4000 cycles after the release", what,
+                             evictions - evictions_before, slots));
+          break;
+        end
+      end
+      env.cycles(100);
+      for (int h = 0; h < env.hosts; h++)
+        for (int i = 0; i < 2; i++) begin
+          int count;
+          count = 0;
+          foreach (env.agent[h].snoops_seen[j])
+            if (env.agent[h].snoops_seen[j].line == fills[h][i] &&
+                env.agent[h].snoops_seen[j].cycle >= released) begin
+              count++;
+              if (env.agent[h].snoops_seen[j].opcode != RSP_SNP_INV)
+                tb_error($sformatf("%s: host %0d got snoop opcode %0d for its victim line 0x%09x",
+                                   what, h, env.agent[h].snoops_seen[j].opcode, fills[h][i]));
+            end
+          if (count != 1)
+            tb_error($sformatf("%s: host %0d got %0d snoops for victim line 0x%09x after the release, expected 1",
+                               what, h, count, fills[h][i]));
+        end
+      $display("%s: %0d victims held on channel %0d, evicted after the release in cycle %0d", what,
+               slots, channel, released);
+
+      trace_stop();
+      trace_wait_stopped(20000, what);
+      quiesce();
+      env.finish(what);
     endtask
 
     // a line of the channel whose bucket no line of the list uses
