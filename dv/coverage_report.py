@@ -33,6 +33,7 @@ def read_data(path):
 # files of a unit whose names do not start with the unit's own file name
 UNIT_OF_FILE = {
     "edg_counter": "regs",
+    "edg_extent_reverse": "extent_table",
     "edg_replay_unpack": "replay_sequencer",
     "edg_trace_pack": "trace_logger",
     "edg_trace_ring": "trace_logger",
