@@ -199,66 +199,73 @@ The architecture plan was checked against concrete failing cases before design w
      - data corruption
      - F2 forwards the victim-buffer changes of the ops in F3 and of the op whose write met its RAM read (insert, holder update, free) as it forwards the set word, and settles the buffer hit in F2.
      - * model cases filter_dr27_insert_n1, filter_dr27_insert_n2, filter_dr27_free (FL-3, FL-4, FL-5)
-       * the filter unit's own testbench and the top-level tests are not written yet, because the filter RTL is not built
+       * dv/unit/filter testbench, cases "DR27 request to the victim line at n+1 and n+2" and "request to an evicted line at n+1 and n+2", each for RDS, RDO and the other opcodes
+       * coherent_full_set, the victim line taken by an RDO one and two requests after the miss, on both builds
    * - DR28
      - While capturing, the eviction of X at n+1 (owner A) waits behind n until A's DATA reaches staging. RDO of Y and Z at n+3 and n+5, lines owned by A, take A's two owner slots and are answered, but strict issue keeps them behind n+1, which waits for a slot. The channel stops with every snoop answered.
      - hang
      - Owner slots are given in commit order, and a commit without a free slot waits its turn in commit order.
      - * model case coherence_slots_at_snoop (CO-4)
-       * no top-level test yet, because the snoop path is not built
+       * dv/unit/tracker coherent testbench, cases owner_slots and owner_slot_order
+       * coherent_co4, three owner transfers from one host, live with a read held at memory and while capturing with the host's response credits held back, on both builds
    * - DR29
      - B owns and has modified X in coherent extent E. A release clears the maps, B's WB of X in the next cycle gets ERR and its data is discarded, the walk evicts X, B answers without data, goes fatal, and X is poisoned.
      - data loss, a compliant host made fatal
      - A coherent release puts the entries into a releasing state in which WB and EVC pass and other opcodes get ERR 1, walks the filters after the first drain, and clears the entries with a second epoch flip and drain once the walk's evictions have completed.
      - * extent_coherent_release and extent_coherent_reset, the releasing state, both drains and the walk step at the top level on both builds
        * dv/unit/control extent table testbench, the coherent release steps with requests in flight at each step
-       * WB and EVC in the releasing state are not tested yet, because the ingress does not decode them
+       * coherent_release, a release of lines owned and modified by several hosts with write-backs sent around the command and before the answer to the walk's snoop, on both builds
    * - DR30
      - B's RDO of Y is queued when B's link falls. If it commits before the walk, Y is owned by B and the walk poisons valid memory although B never got the line, and if after, Y stays owned by B, a later RDS poisons it, and a restarted B answers without data and goes fatal again.
      - isolation breach, data loss
      - A commit of a fatal host never makes it a holder, and the fatal host's walk starts after its queued and in-ingress requests have committed or been rejected.
      - * model cases coherence_fatal_made_holder, coherence_fatal_walk_first (CO-8, CO-11), filter_walk_keeps_buffer (FL-11)
-       * no top-level test yet
+       * coherent_fatal_host, a host fatal with a WB, an RDO and an RDS queued, then a restart and a snoop to it, and coherent_co8 and coherent_co11, on both builds
+       * coherent_fatal_restart, a snoop queued for the host before its fall never reaching it after its restart, on both builds
    * - DR31
      - Before the cut B owns X. After it, A's RDS of X is logged, and the capture issues B's write-back of X and then the read. The replay starts with X in no filter and issues the read alone, and the records match, so no divergence is raised although the command sequences and A's data differ.
      - requirement missed
      - The capture's start drain and a replay start walk every filter and evict every line, so both runs start from an empty filter, and a replay needs memory as the capture's start walk left it.
      - * model cases filter_capture, filter_capture_two_ways and filter_walk_once (FL-10)
-       * no top-level capture of coherent traffic yet
+       * coherent_capture_replay, a capture started with owned, modified and shared lines cached, replayed under three timing seeds with each channel's AXI command sequence compared, on both builds
    * - DR32
      - Once a channel's filter is full, every RDS or RDO miss makes a victim. With four eviction entries living about 160 cycles each, evictions run at about 0.025 per cycle, the victim buffer fills and every coherent head waits, other hosts' hits included.
      - budget missed, isolation breach
      - EVICT_RESERVE is a register in the reserve sum, the victim buffer has two slots per host, a slot is reserved at the grant, and a host's RDS and RDO heads wait only on its own slots. The specification gives the miss rate of a full filter.
      - * model cases filter_shared_slots and filter_reserve_at_victim (FL-7, FL-8)
-       * no top-level thrashing test yet
+       * coherent_thrash, one host missing into full sets beside hosts reading lines they hold, with the miss rate against the rule of Evictions and the readers' rate and p99 latency against their values alone, on both builds
    * - DR33
      - Host C withholds response credits, so its staging FIFO is full. Its stale EVCs of X1 and X2 cannot move their CMPs to staging, so on coherent lines they never wake A's RDO of X1 and D's RDO of X2, which hold both owner slots of host B, and every later commit that snoops B waits until C's response timeout. Under capture the woken successor also waits at the head of strict issue.
      - isolation breach, hang with RSP_TIMEOUT 0
      - A coherent successor is woken as on any other line, when the predecessor's response joins its host's ready list, and snoops keep their order with the responses of each (channel, host) pair from that point on.
      - * model cases coherence_fatal and coherence_fatal_strict, in which a response joins its host's order as soon as it is ready
-       * no top-level test yet
+       * coherent_co2 and coherent_co3, a snoop made ready behind a DATA held outside and inside the staging FIFO, on both builds
    * - DR34
      - A's RDO of X is answered ERR 4, yet A is the owner. C's RDS of X snoops A, which answers with arbitrary data and no poison, and C's DATA returns it unpoisoned.
      - data corruption
      - An owner whose RDS or RDO was answered ERR 4 or 5 answers with poison set, and its WB carries poison, until it has written every byte of the line.
-     - * not covered yet, because the snoop path is not built
+     - * coherent_uncached, an RDO answered with SLVERR whose owner answers a later read with poison, on both builds
    * - DR35
      - Host B owns most lines of a full filter and answers every snoop just inside SNOOP_TIMEOUT. Evictions of its lines keep every EVICT_RESERVE entry for tens of thousands of cycles, so host A's victims, of lines B never held, wait for an entry and hold A's slots and heads.
      - isolation breach
      - A victim keeps its slot until its eviction completes, and EVICT_RESERVE resets to the number of victim slots of a channel where TRACKERS allows, so every victim finds an entry.
-     - * not covered yet
+     - * coherent_registers, the reset value of EVICT_RESERVE on each build and the entries that one host reaches
+       * dv/unit/tracker coherent testbench, case evict_reserve
    * - DR36
      - A's slot 0 holds a victim and slot 1 is free. A's RDS of Y1 is picked at t and reserves slot 1. At t+1 the slot test still sees the state of t and picks A's RDS of Y2. Both miss, and two victims meet one slot.
      - data corruption
      - The slot is judged at the pick, counting the reservations of every earlier pick.
      - * model case filter_reserve_at_victim, with the reservation at the grant
+       * dv/unit/filter testbench, case "a slot is reserved by every earlier grant and kept until the eviction completes", and dv/unit/arbiter testbench, case slot_hold
    * - DR37
      - A triggered capture on the large build with no coherent extent mapped walks 1,024 sets on every channel at its start, which adds about 5% to the logging cost of the triggered capture.
      - requirement missed
      - Each channel counts the lines of its filter and victim buffer, and a walk on a channel whose count is zero ends at once.
-     - * not covered yet, because the filter is not built
+     - * dv/unit/filter testbench, cover point "walk on an empty filter" and the capture and replay start walks of case "pointer of a set emptied by EVCs", each ending without a step
+       * trace_logging_cost, the triggered capture's cost with no coherent extent mapped, on both builds
    * - DR38
      - A coherent release during replay reaches its walk, whose victims can never be committed under the replay gate, so the walk fills a host's slots and that host's next record times out, or the replay hangs with REPLAY_TIMEOUT 0.
      - hang, false divergence
      - The walk of a coherent release waits until the replay has ended.
-     - * not covered yet, because the filter is not built
+     - * dv/unit/filter testbench, case "release walk held while replay is active"
+       * no top-level test, because a coherent release is refused while replay is active (see the specification, Capture and replay), so the hold is reached only by a release accepted in the cycles before a replay start

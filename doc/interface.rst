@@ -570,9 +570,10 @@ Offset  Register        Bits     Field            Access       Reset       Descr
 0x058   WALK_STATUS     [0]      busy             RO           0           a walk runs or waits on some channel
 \                       [3:1]    reason           RO           0           reason of the oldest such walk, see Walk, 0 when idle
 \                       [6:4]    host             RO           0           host of a fatal host's walk, 0 for other reasons
+0x05C   SNOOP_TIMEOUTS  [31:0]   count            RO           0           hosts made fatal by a snoop timeout (cause 10), wraps at 2^32
 ======  ==============  =======  ===============  ===========  ==========  ==================================================================
 
-The BUILD value is 0x2002C048 in the large build, 0x08024012 in the small build and 0x02020422 in the formal build. The EVICT_RESERVE reset value is the number of victim slots per channel, 2 x NUM_HOSTS, where TRACKERS allows it. It is the larger of 1 and the smaller of 2 x NUM_HOSTS and TRACKERS / 8, rounded down, which is 16 in the large build, 4 in the small build and 1 in the formal build (see Evictions). An EVICT_RESERVE written as 0 is used as 1 and reads back as written, because evictions must always progress. An IRQ_STATUS bit is set by its event and cleared only by writing 1 to it. pool_irq_o is registered, and is high in the cycle after some bit is set in both IRQ_STATUS and IRQ_ENABLE.
+The BUILD value is 0x2002C048 in the large build, 0x08024012 in the small build and 0x02020422 in the formal build. The EVICT_RESERVE reset value is the number of victim slots per channel, 2 x NUM_HOSTS, where TRACKERS allows it. It is the larger of 1 and the smaller of 2 x NUM_HOSTS and TRACKERS / 8, rounded down, which is 16 in the large build, 4 in the small build and 1 in the formal build (see Evictions). An EVICT_RESERVE written as 0 is used as 1 and reads back as written, because evictions must always progress. SNOOP_TIMEOUTS adds one for each host made fatal with cause 10, two for two hosts in one cycle, in the cycle in which IRQ_STATUS.host_fatal is set, and clears only in reset. An IRQ_STATUS bit is set by its event and cleared only by writing 1 to it. pool_irq_o is registered, and is high in the cycle after some bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 Time base
 ---------
@@ -598,7 +599,7 @@ Offset      Register     Bits     Field        Access            Reset          
 \                        [12:8]   write        RW shadowed       16                          write allowance, 1 to 16
 +0x1C       STATUS       [0]      fatal        RO                0                           the port is fatal
 \                        [1]      active       RO                0                           pool_host_active_o
-\                        [2]      clearing     RO                0                           the filters still name the fatal host, see Fatal hosts
+\                        [2]      clearing     RO                0                           the filters or the snoop queues still name the fatal host, see Fatal hosts
 \                        [7:4]    cause        RO                0                           fatal cause, 0 when not fatal
 \                        [16:8]   outstanding  RO                0                           busy tags
 +0x20 + 4c  MIN_RATE[c]  [19:0]   rate         RW shadowed       0                           min bucket rate on channel c, 4.16 lines per cycle
@@ -891,7 +892,7 @@ The state of a line is one of these:
 
 Every commit on a coherent extent and every eviction commit looks the filter up once. The lookup takes three stages beside the hazard unit, F1 in the commit cycle (H1), F2 and F3, and the entry receives its snoop plan at the end of F3. The filter behaves as if the commits were applied one at a time in commit order, so a lookup sees every change of the commits before it, including a victim made by the commit of the previous cycle.
 
-A commit that adds a holder to a line that is in no way and not in the victim buffer inserts the line into its set, in the free way of lowest index. When the set has no free way, the line takes the way at the set's replacement pointer, and the old line moves with its holders and owned bit to the victim buffer. Whenever a line is placed in the way that the pointer names, free or not, the pointer advances by one modulo FILTER_WAYS. A hit does not move the pointer. The pointer is reset to 0 by reset and at the end of a capture or replay start walk. Every victim therefore follows from the commit sequence alone. A commit that leaves a line in a set with no holder frees its way. A commit to a line in the victim buffer updates the line there, and the line stays in the buffer until its eviction. Only RDS and RDO of a host that is not fatal add holders, and only they can insert a line or make a victim.
+A commit that adds a holder to a line that is in no way and not in the victim buffer inserts the line into its set, in the free way of lowest index. When the set has no free way, the line takes the way at the set's replacement pointer, and the old line moves with its holders and owned bit to the victim buffer. Whenever a line is placed in the way that the pointer names, free or not, the pointer advances by one modulo FILTER_WAYS. A hit does not move the pointer. The pointer is reset to 0 by reset. The pointer of a set that holds no line reads as 0, whatever value was left in it, and the placement then advances it from 0 as usual. Every victim therefore follows from the commit sequence alone, whichever walks have run. A commit that leaves a line in a set with no holder frees its way. A commit to a line in the victim buffer updates the line there, and the line stays in the buffer until its eviction. Only RDS and RDO of a host that is not fatal add holders, and only they can insert a line or make a victim.
 
 Outcomes
 --------
@@ -940,7 +941,7 @@ Note the following for the table:
 Snoops and answers
 ------------------
 
-A commit that needs snoops makes them ready, one snoop per host, when it has no predecessor on its line or its predecessor has woken it, and issues its own access only after every answer has arrived and after the B of every earlier command of the commit. A commit on a coherent extent wakes its successor on the line as on any other line, in the second cycle after its last R or B handshake, or, when it makes no memory access, as soon as it has no predecessor or has been woken. That is the cycle in which its response joins its host's ready list on the channel. An eviction without a write-back has no response and wakes its successor once every answer has arrived, so that no host is given the line while another may still use its copy.
+A commit that needs snoops makes them ready, one snoop per host, when it has no predecessor on its line or its predecessor has woken it, and issues its own access only after every answer has arrived and after the B of every earlier command of the commit. A commit on a coherent extent wakes its successor on the line as on any other line, in the second cycle after its last R or B handshake, or, when it makes no memory access, in the cycle after its response has joined its host's ready list on the channel, which it joins as soon as it has no predecessor or has been woken. An eviction without a write-back has no response and wakes its successor once every answer has arrived, so that no host is given the line while another may still use its copy.
 
 Each (channel, host) pair keeps its responses and snoops in the order in which they became ready, a snoop behind the response whose wake let it become ready, and its staging FIFO takes them in that order. A host therefore receives its response and then the snoop of a later commit to the same line in commit order, while a line never waits for another host's staging. The responses and snoops that a host receives for one line leave the port in the commit order of their entries, and a host has at most one snoop outstanding per line.
 
@@ -979,7 +980,7 @@ While every way of a set is taken, each RDS or RDO that misses into the set make
 * T = H + 13 cycles for a victim that is not owned
 * T = H + Lw + 18 cycles for an owned victim.
 
-H is the holders' answer time (snoop at the port to answer at the port) and Lw the memory's write latency (AW handshake to B handshake). On a channel, misses into full sets commit at most at EVICT_RESERVE / T per cycle, and those whose victims are owned by one host at most at 2 / (H + 11) per cycle, because an owner slot is held from the eviction's F3 until its W beat reads the bank. The rate is therefore at most min(EVICT_RESERVE / T, 2 x N / (H + 11)) when the victims are owned by N hosts. The misses of one host commit at most at 2 / T per cycle, because each of its victims holds one of its two slots for longer than T. With EVICT_RESERVE 16, H = 20 and Lw = 100, T is 33 cycles for a victim that is not owned and 138 cycles for an owned one. A channel then takes about 0.48 misses into full sets per cycle when no victim is owned and at least eight hosts miss, about 0.12 when every victim is owned and the owners are two or more hosts, and about 0.065 when one host owns every victim. One host alone takes at most about 0.06 per cycle, or 0.014 when its victims are owned. A victim without holders takes no snoop and no memory access. Commits that hit, or that find a free way, are not limited by this and commit at up to one per cycle per channel.
+H is the holders' answer time (snoop at the port to answer at the port) and Lw the memory's write latency (AW handshake to B handshake). On a channel, misses into full sets commit at most at EVICT_RESERVE / T per cycle, and those whose victims are owned by one host at most at 2 / (H + 11) per cycle, because an owner slot is held from the eviction's F3 until its W beat reads the bank. Each victim holds its slot from the pick of its miss to the completion of its eviction, at least T + 5 cycles (the miss's three filter stages, the eviction's pick in the cycle after its F3, the eviction's life and the next pick of the slot), so the misses of one host commit at most at 2 / (T + 5) per cycle. Each miss and its eviction take a grant each, so misses commit at most every other cycle. The rate is therefore at most min(EVICT_RESERVE / T, 2 x M / (T + 5), 2 x N / (H + 11), 1/2) when M hosts miss and the victims are owned by N hosts. With EVICT_RESERVE 16, H = 20 and Lw = 100, T is 33 cycles for a victim that is not owned and 138 cycles for an owned one. A channel then takes about 0.42 misses into full sets per cycle when no victim is owned and eight hosts miss (0.48 with ten or more), about 0.12 when every victim is owned and the owners are two or more hosts, and about 0.065 when one host owns every victim. One host alone takes at most about 0.053 per cycle, or 0.014 when its victims are owned. A victim without holders takes no snoop and no memory access. Commits that hit, or that find a free way, are not limited by this and commit at up to one per cycle per channel.
 
 Walk
 ----
@@ -991,13 +992,13 @@ Reason         Code  Starts on a channel                                        
 =============  ====  ===========================================================  ==============================================================================================================
 release        1     when the first drain of a coherent release has completed     every line of the pool extent becomes a victim
 fatal host     2     see Fatal hosts                                              the host leaves the holders of every shared line, and every line that it owns in a set becomes a poison victim
-capture start  3     when no pre-cut request remains for the channel (see Start)  every line becomes a victim, and the replacement pointers reset at the end
-replay start   4     when the start is taken (see Replay)                         every line becomes a victim, and the replacement pointers reset at the end
+capture start  3     when no pre-cut request remains for the channel (see Start)  every line becomes a victim
+replay start   4     when the start is taken (see Replay)                         every line becomes a victim
 =============  ====  ===========================================================  ==============================================================================================================
 
-Each step of a fatal host's walk removes the host from the holders of every other line of its set and of every line in the victim buffer, and a line left without holders in the set frees its way. The lines that the host owns in the set are the walk's victims, and each of them, like a line in the victim buffer that the host owns, becomes a lost line without holders. Every victim that a fatal host owned, whether it was made before the walk or by it, is evicted as a poison eviction (kind 1 in its record) with a poison write in place of the write-back. Such a victim is a lost line until its poison is written. The first commit that reads it from the victim buffer (RD, RDS, RDO or WRM) makes the poison write before its own access, a WR makes none because it writes every byte, and the eviction then writes nothing, so a read between the walk and the eviction never returns memory without poison.
+Each step of a fatal host's walk removes the host from the holders of every other line of its set and of every line in the victim buffer, and a line left without holders in the set frees its way. The lines that the host owns in the set are the walk's victims, and each of them, like a line in the victim buffer that the host owns, becomes a lost line without holders. Every victim that a fatal host owned, whether it was made before the walk or by it, is evicted with a poison write in place of the write-back. Once the walk's first step has passed, such a victim is a poison eviction (kind 1 in its record). An eviction committed before that step is logged with kind 0 and still writes poison, because its owner is fatal (see Fatal hosts). Such a victim is a lost line until its poison is written. The first commit that reads it from the victim buffer (RD, RDS, RDO or WRM) makes the poison write before its own access, a WR makes none because it writes every byte, and the eviction then writes nothing, so a read between the walk and the eviction never returns memory without poison.
 
-A walk step takes the lookup of the filter in a cycle in which no commit enters F1. While a walk runs on a channel, no head on a coherent extent and no eviction is granted there in two consecutive cycles, so the walk takes at least every other cycle. Each channel counts the lines in its filter and victim buffer, and a walk on a channel whose count is zero ends at once, without a step. Any other walk finishes within 2 x (FILTER_SETS + V) cycles plus its pauses for victim slots, which free as evictions complete, where V is the number of its victims. A capture or replay start therefore costs no walk time on a channel whose filter and victim buffer are empty. A step is applied between two commits like a commit of its own. The walks of a channel run one at a time, in the order in which they become ready. WALK_STATUS shows busy while a walk runs or is waiting on some channel, with the reason and host of the oldest such walk. A walk does not refuse an arm, but a replay start is refused while a walk runs or waits.
+A walk step takes the lookup of the filter in a cycle in which no commit enters F1. While a walk runs on a channel, no head on a coherent extent and no eviction is granted there in two consecutive cycles, so the walk takes at least every other cycle. Each channel counts the lines in its filter and victim buffer, and a walk on a channel whose count is zero ends without a step, with its done reported in the third cycle after it reaches the head of the channel's walks. Any other walk finishes within 2 x (FILTER_SETS + V) + FILTER_WAYS + 3 cycles plus its pauses for victim slots, which free as evictions complete, where V is the number of its victims. The further steps in the last set come every third cycle, because the walk then waits for the set's update before it knows whether the walk has ended. A capture or replay start therefore costs no walk time on a channel whose filter and victim buffer are empty. A step is applied between two commits like a commit of its own. The walks of a channel run one at a time, in the order in which they become ready. WALK_STATUS shows busy while a walk runs or is waiting on some channel, with the reason and host of the oldest such walk. A walk does not refuse an arm, but a replay start is refused while a walk runs or waits.
 
 Fatal hosts
 -----------
@@ -1011,7 +1012,7 @@ A host that is fatal is never snooped and never made a holder:
 
 Whether a commit of a request made just before the fatal cycle sees its host as fatal is not visible at the ports. An RDS or RDO of the host whose DATA left the port made the host a holder or the owner, and a line that it then owned is poisoned. For an RDS or RDO whose response was dropped, a verifier must accept either outcome, a poison write of a line that the request left owned or none.
 
-STATUS.clearing of the host is set from its fatal cycle until its walk has finished on every channel. A restart may follow at once, because the walk has removed the host from every line of the filters and victim buffers. A restart written while it is set is ignored (see Restart), which keeps a restarted host from being snooped for a line that it held before.
+STATUS.clearing of the host is set from its fatal cycle until its walk has finished on every channel and every snoop to it that was waiting in the pool has been dropped. A restart may follow at once, because the walk has removed the host from every line of the filters and victim buffers and no snoop to it remains. A restart written while it is set is ignored (see Restart), which keeps a restarted host from being snooped for a line that it held before.
 
 Snoop timeout
 -------------
@@ -1028,7 +1029,7 @@ While capture runs or a channel replays, a commit that waits for answers or for 
 Builds without the filter
 -------------------------
 
-With COHERENT 0 the filters, victim buffers, owner slots, reverse map and eviction requesters are left out, and no extent can be coherent. An add with EXT_ENTRY.coherent set is refused with COHERENT_BUSY. RDS, RDO, WB and EVC get ERR 6 on a valid entry and ERR 1 otherwise. No snoop is sent, and every answer makes its host fatal with cause 8. The outputs ``pool_host_rsp_line_o`` and ``pool_host_rsp_snoop_id_o`` are 0. EVICT_RESERVE is not part of the sum of reserves, BUILD.coherent reads 0, STATUS.clearing stays 0, and SNOOP_TIMEOUT, EVICT_RESERVE, WALK_STATUS and the filter blocks are unmapped. Every other behaviour is that of a block with COHERENT 1 and no coherent extent.
+With COHERENT 0 the filters, victim buffers, owner slots, reverse map and eviction requesters are left out, and no extent can be coherent. An add with EXT_ENTRY.coherent set is refused with COHERENT_BUSY. RDS, RDO, WB and EVC get ERR 6 on a valid entry and ERR 1 otherwise. No snoop is sent, and every answer makes its host fatal with cause 8. The outputs ``pool_host_rsp_line_o`` and ``pool_host_rsp_snoop_id_o`` are 0. EVICT_RESERVE is not part of the sum of reserves, BUILD.coherent reads 0, STATUS.clearing stays 0, and SNOOP_TIMEOUT, SNOOP_TIMEOUTS, EVICT_RESERVE, WALK_STATUS and the filter blocks are unmapped. Every other behaviour is that of a block with COHERENT 1 and no coherent extent.
 
 Departures from the architecture plan
 -------------------------------------
@@ -1052,7 +1053,8 @@ This specification differs from the section Coherent sharing of the architecture
 * The fatal host's walk waits for each of the host's earlier requests to commit or to be rejected by decode, because a rejected request never commits.
 * The walk of a coherent release waits for the end of an active replay, because the victims of its walk could never be committed under the replay gate and the release would not end.
 * A replay needs memory as each channel's start walk in the capture left it, not as it was at the cut, because the walk's write-backs are not logged and carry the owners' latest data.
-* The miss rate of a full filter is also bounded by the owner slots of each host that owns the victims and by the victim slots of each requester, which the plan's figure of EVICT_RESERVE over an eviction's life leaves out.
+* The miss rate of a full filter is also bounded by the owner slots of each host that owns the victims, by the victim slots of each requester, which a victim holds from its miss's pick to its eviction's completion, and by the grant that each eviction takes, which the plan's figure of EVICT_RESERVE over an eviction's life leaves out.
+* Snoop timeouts are counted once for the block, in SNOOP_TIMEOUTS, and not in each channel's filter block, because the timeout is judged per host over the snoops of every channel.
 * EVICT_RESERVE 0 is used as 1, also in the reserve sum, and its reset value follows a rule for every build, 1 in the formal build.
 * The reverse map and the filters are cleared during the map clear after reset, because they are RAMs.
 * A request on a coherent extent waits one cycle longer before issue for its snoop plan (see Latency).

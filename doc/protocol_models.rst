@@ -1360,8 +1360,8 @@ replay start, the lines of the extent for a release, and the lines owned by
 the failed host for a fatal walk. A fatal walk step also removes the host
 from every other way of the set, invalidating a way left without holders,
 and from every victim-buffer slot, where a line it owned becomes a poisoned
-line without holders. A capture or replay step sets the pointer of its set
-to way 0.
+line without holders. A walk step leaves the pointer as it is, and the
+pointer of a set with no valid way reads as way 0.
 
 The model's inputs are free in every cycle, within the rules that the
 arbiter and the rest of the block keep:
@@ -1426,7 +1426,7 @@ written from the hosts' side and share no code with the filter's outcome.
      - invariant
    * - a release completes with no line of the extent in the filter, and
        coherent commits resume after a capture or replay start with an
-       empty set and the pointer at way 0
+       empty set
      - assertions
    * - from every reachable state, a state with an empty pipeline, an empty
        victim buffer and no walk, release or capture in progress can be
@@ -1632,12 +1632,12 @@ as long.
    * - ``filter_capture``
      - ``WALK=3 WAYS=2 SLOTS=1``
      - no error
-     - 44,097
+     - 44,518
      - 25
    * - ``filter_capture_two_ways``
      - ``WALK=3 HOSTS=1 LINES=3 WAYS=2 SLOTS=1``
      - no error
-     - 36,013
+     - 36,038
      - 16
    * - ``filter_no_set_forward_f3``
      - ``SET_FORWARD_F3=0``
@@ -1687,7 +1687,7 @@ as long.
    * - ``filter_walk_once``
      - ``WALK_REPEAT=0 WALK=3 WAYS=2 SLOTS=1``
      - hosts start with lines in the filter (FL-10)
-     - 43,784
+     - 43,845
      - 12
    * - ``filter_walk_keeps_buffer``
      - ``WALK_CLEARS_BUFFER=0 WALK=2 SLOTS=1``
@@ -1716,8 +1716,9 @@ changed with it.
 * A new line takes the lowest-numbered free way. In a full set it takes the
   way that the pointer names, whose line becomes a victim. The pointer
   moves to the next way whenever a line is placed in the way it names, and
-  a hit leaves it where it is. It is part of the set word, so it is read,
-  forwarded and written with the ways.
+  a hit leaves it where it is. In a set with no valid way it reads as way 0.
+  It is part of the set word, so it is read, forwarded and written with the
+  ways.
 * A commit that hits a line in the victim buffer applies its outcome there,
   and the line stays in the buffer until its eviction commit, even without
   holders. An eviction of a line without holders sends no snoop and writes
@@ -1837,7 +1838,7 @@ FL-10, a set with two lines for the walk (walk reads a set again)
    B's RDS of X at cycle 1 and A's RDS of Y at cycle 3 place two lines in a
    set, and a capture starts after cycle 3. The walk must make both X and Y
    victims, the bench grants both evictions, and the walk may report done
-   only with every way of the set invalid and its pointer at way 0. Run
+   only with every way of the set invalid. Run
    again with every way of the set full.
 
 FL-11, a failed host holding a victim (walk clears the buffer, DR30)

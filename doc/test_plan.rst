@@ -63,7 +63,12 @@ Top-level tests
    * - extent_coherent_refusals
      - both
      - 91
-     - every refusal of a coherent add and release and their order, a coherent pool extent refused at a second index and for another owner set, a plain add refused over it, a plain mapping made first not detected, and the pool extent free again after the release
+     - every refusal of a coherent add and release and their order, a coherent pool extent
+       refused at a second index and for another owner set, a plain add refused over it, a
+       plain mapping made first not detected, releases that name part of a coherent
+       mapping's owners, a plain entry beside it or two coherent pool extents, commands
+       refused while a held release runs, the claim kept after a refused release, and the
+       pool extent free again after the release
    * - extent_coherent_release
      - both
      - 92
@@ -149,6 +154,22 @@ Top-level tests
        one that binds: the port rate, 128 outstanding over the measured round trip, and the
        tracker entries that one host may hold over the time an entry is held, at least
        97% of it (DR22), a known failure on the small build
+   * - load_class_error_minimum
+     - both
+     - 161
+     - a host with a MIN_RATE of a tenth of a line per cycle on every channel, a read
+       allowance of 8 and far less traffic, a fifth of it to an unmapped extent: its ERR
+       responses carry class 0 with the codes of the model, and no response is capped or
+       back-pressured
+   * - snoop_class_victims_held
+     - both
+     - 165
+     - an SNP_DATA and an SNP_INV to a host whose min buckets are full (class 0) and to a
+       host whose MAX_DEPTH is 0 (class 2), the class read at the port. Then, under capture,
+       every host fills a filter set of its own and misses twice into it while a read of
+       each victim line is held at memory, so the capture rule keeps the oldest victim from
+       being evicted: FILTER_VICTIMS rises by 2 x NUM_HOSTS with EVICTIONS unchanged, and
+       after the release every victim is evicted with one SNP_INV to its host
    * - trace_full_random
      - both
      - 30
@@ -223,6 +244,234 @@ Top-level tests
        over a sixth of the measurement, each against none, the first cost reported as a
        listed miss with its floor of about 20%, the second logging at most a fifth of the
        commits at a cost of at most 5% (DR10)
+   * - coherent_opcode_decode
+     - both
+     - 121
+     - RDS, RDO, WB and EVC against every decode check in its order (ERR 1, 6, 2 and 3,
+       also on plain read-only, write-only and trace-region entries), the opcodes that one
+       right allows passing, each alone on a coherent line with its data and memory
+       commands, the credit kind of each opcode with the other kind's allowance held at
+       one, and opcodes 7 and 10 to 15 making their host fatal with cause 2 while the other
+       hosts are served, with no snoop sent at any port
+   * - coherent_registers
+     - both
+     - 122
+     - BUILD, SNOOP_TIMEOUT, SNOOP_TIMEOUTS, EVICT_RESERVE, WALK_STATUS, the filter blocks
+       and STATUS.clearing at reset, field widths, read-only writes and unmapped offsets,
+       the active EVICT_RESERVE (reset, committed, 0 used as 1, pending) in the tracker
+       entries one host reaches, every filter counter after a known sequence against the
+       outcome table and the model, and WALK_STATUS while a release walk waits for an
+       answer
+   * - coherent_answer_errors
+     - both
+     - 123
+     - answers naming no snoop (none sent, answered already, sent to another host, an entry
+       or channel the build lacks) give cause 8, an owner's answer without data and a
+       holder's with data cause 9 with the reader's line poisoned or not, a snoop left
+       unanswered gives cause 10 within its bounds, one answered at the timeout or with the
+       check disabled none, a pending SNOOP_TIMEOUT waits for COMMIT, and SNOOP_TIMEOUTS
+       rises by one for each host made fatal with cause 10 and by none for causes 8 and 9
+   * - coherent_fatal_host
+     - both
+     - 124
+     - a host fatal with a WB, an RDO and an RDS queued and owned lines whose poison
+       writes are held: STATUS.clearing and WALK_STATUS while its walk waits, a restart
+       ignored while clearing and taken after, the owned lines poisoned, the WB landed,
+       POISONED_LINES, EVICTIONS and FILTER_VICTIMS, and a snoop to the restarted host only
+       for a line it takes afterwards (DR30)
+   * - coherent_fatal_restart
+     - both
+     - 127
+     - a host falls while another host's WR or RDO of a line it holds has a snoop for it
+       planned behind the requester's own RD held at memory, or staged behind a DATA that
+       waits for a response credit, each way for both hosts of a pair. The requester ends
+       with CMP or memory's data unpoisoned, the host is restarted by the first restart
+       that is taken (WR) or after its walk (RDO), and nothing meant for it before its fall
+       reaches it afterwards
+   * - coherent_release
+     - both
+     - 125
+     - a coherent release of lines owned and modified by several hosts, with a WB sent
+       around the command and an owner's WB before its answer to the walk's snoop; while the
+       snoop is held every other opcode gets ERR 1 and WB and EVC complete, and the owners'
+       data is in memory afterwards (DR29)
+   * - coherent_reset
+     - both
+     - 126
+     - a reset twice in coherent traffic with a snoop outstanding, an answer to it and an
+       access on every other port in the first cycle out of reset, the coherent registers
+       and counters at their reset values, and no snoop for a line held before the reset
+   * - coherent_two_hosts
+     - both
+     - 101
+     - two hosts share a line on every channel, upgrade it and pass its ownership back and
+       forth with a store each time, every snoop and its kind against the outcome table in
+       commit order, the owner's data at every DATA and after each WB, and the holders and
+       filter counters of the model at the end
+   * - coherent_uncached
+     - both
+     - 102
+     - RD, WR and WRM of another host on owned and shared lines: SNP_DATA for a read, SNP_INV
+       to the holders of a shared line written, no snoop for a read of a shared line, the
+       WR's discard of the owner's line, the WRM's merge over the written-back line, RD by
+       the owner reading memory without its own changes, and an RDO answered with SLVERR
+       whose owner answers a later read with poison
+   * - coherent_failed_writeback
+     - both
+     - 164
+     - an owner's write-back for another host's RD, RDS, RDO and WRM answered with SLVERR
+       and with DECERR on every channel, and an owned victim's write-back answered with an
+       error: the poison write follows and no second one, the commit's own access comes
+       after the poison write, the commit gets ERR 4 or 5 with the code that the model takes from the failed
+       B, never DATA, the snoops and states after are the table's, and a later RD of the
+       line reads poisoned DATA
+   * - coherent_writeback_race
+     - both
+     - 103
+     - an owner's WB and another host's RD, RDS or RDO at the port up to three cycles apart in
+       either order, an RDS and RDO pair answered from the data of one WB in flight, and the
+       reader's data equal to the owner's store in every order
+   * - coherent_evict_race
+     - both
+     - 110
+     - an owner's EVC of its clean or modified line and another host's RD, RDS or RDO of the
+       line at the ports up to three cycles apart in either order, each pair sent again until
+       it leaves the ports as planned: at most one snoop, the reader gets the owner's kept
+       line when its commit came first and memory's line otherwise, the states left against
+       the model in the order that won, and both orders seen
+   * - coherent_same_cycle
+     - both
+     - 104
+     - two hosts' requests to one line in one cycle from an absent, shared and owned line,
+       the first host's RDS or RDO (absent), EVC or RDO (shared) or WB (owned) beside the
+       second's RDS, RDO, RD, WR or WRM, each pair sent again up to four times until both
+       leave the ports in one cycle, the snoops of each host and the holders and owner left
+       equal to those of one of the two commit orders in the model, which then takes that
+       order, and how often each order won
+   * - coherent_full_set
+     - both
+     - 105
+     - a set filled way by way, misses whose victims are shared and owned, the eviction's
+       snoop and write-back, and the victim line taken by an RDO one and two requests after
+       the miss while it waits in the victim buffer (DR27), the evicted owner's data read
+       back from memory, victims by the replacement rule, each premise reached within three
+       attempts
+   * - coherent_filter_pointer
+     - both
+     - 162
+     - on every channel a set filled, a miss that moves the replacement pointer past way 0,
+       an EVC that frees way 2 and a new line placed there while the pointer names way 1,
+       then a second miss: each victim is the line that the model's filter empties, only its
+       holders are snooped, and the host caches equal the model's holders
+   * - coherent_victims_full
+     - both
+     - 163
+     - every victim slot of one channel taken by owned victims whose write-backs are held
+       at memory (two misses of every host into one full set), a further RDO of a host
+       without a free slot left unanswered until the B are released, then every eviction
+       completed with the owners' data, and holders and filter counters against the model
+   * - coherent_random
+     - both
+     - 106
+     - every host on four coherent lines per channel with fills, upgrades, silent stores,
+       WB, EVC, silent drops and uncached requests beside plain traffic, host caches judged
+       by the host-view table and each other, then every line given back and GRANTS,
+       LOOKUPS, SNOOPS, OWNER_TRANSFERS, POISONED_LINES and EVICTIONS against the model
+   * - coherent_thrash
+     - both
+     - 107
+     - one host missing into full sets without end beside hosts reading lines they hold,
+       whose rate and p99 latency are reported and kept near their values alone, and the
+       host's miss rate within the bound that its own two victim slots set, 2 / (T + 5),
+       and at least a quarter of it (DR32)
+   * - coherent_capture_replay
+     - both
+     - 108
+     - a capture that starts with a modified owned line, a clean owned line and a line
+       shared by two hosts, which the start walk evicts with the owner's data in memory
+       before the first logged commit, then coherent and plain traffic of every host with
+       evictions and no record dropped, the log of every channel against the hosts' post-cut
+       streams (each host's commit records its requests in port order with their tags, one
+       eviction record per eviction after the start walk, sequence numbers without a hole up
+       to the stop record), and three replays under timing seeds from memory as
+       the start walk left it, each done without divergence with the captured AXI order and
+       responses and no line held at the end (DR31)
+   * - coherent_figures
+     - both
+     - 109
+     - the figures of the documents, each printed: RDS hits on lines that every host shares
+       at 0.9 lines per cycle or more on every channel, the latency of an RDO of a line
+       that another host owns against the sum of the paths of the latency table, and misses
+       into full sets of one channel with victims not owned at no more than
+       min(EVICT_RESERVE / T, 2 x NUM_HOSTS / (T + 5), 1/2) and at least 80% of it
+   * - coherent_co1
+     - both
+     - 141
+     - CO-1: A's WB in flight answers B's SNP_DATA with the line, A's WB held in its queue by a
+       max depth of 0 while B's RDO, or in a second round an eviction of the line, snoops A
+       again, which must take SNP_ACK without making A fatal; B's data, one W beat for the
+       whole sequence, and the WB's CMP without a write
+   * - coherent_co2
+     - both
+     - 142
+     - CO-2: A withholds response credits with four responses ahead of its RDO's DATA, so the
+       DATA waits outside staging while B's RDS is woken; the SNP_DATA must leave the port
+       after the DATA and be answered with the line, with the model in commit order
+   * - coherent_co3
+     - both
+     - 143
+     - CO-3: as coherent_co2 with A's DATA waiting in its staging FIFO when B's snoop becomes
+       ready
+   * - coherent_co4
+     - both
+     - 144
+     - CO-4: A owns Y and Z and its RDO of X is held when B's RDS of X, Y and Z commit, in
+       three rounds: X's read held at memory live, the same while capturing, and A's DATA
+       of X behind four responses in its full staging FIFO while capturing. Live, the
+       SNP_DATA of Y and then Z reach A while X waits, under the capture rule B's RDS of X
+       holds B's queue back, and without credits the SNP_DATA of X leaves after A's DATA of
+       X. In every round Z's snoop waits for an answer that frees an owner slot, no more
+       than two SNP_DATA are outstanding at A, and all three reads complete with A's data
+       (DR28)
+   * - coherent_co5
+     - both
+     - 151
+     - CO-5: A stores and sends WB while B's SNP_DATA waits for A's response credits; A's
+       answer carries the WB's line, B reads A's store, and the WB completes without a write
+   * - coherent_co6
+     - both
+     - 146
+     - CO-6: another host's WR of an owned line, answered after 0 to 40 cycles; the WR's data
+       is the only W beat and a later read returns it
+   * - coherent_co7
+     - both
+     - 147
+     - CO-7: B's WB sent after A's WR committed and before its SNP_INV reached B, which
+       answers from the WB; the stale WB completes with CMP and no write, and a later read
+       returns A's data
+   * - coherent_co8
+     - both
+     - 148
+     - CO-8: a fatal host's RDO queued at its fall commits as RD, the next RDS gets memory's
+       data unpoisoned, and POISONED_LINES stays (DR30)
+   * - coherent_co9
+     - both
+     - 149
+     - CO-9: B's RDS commits ahead of the queued WB of a fatal owner, with the fall before
+       the SNP_DATA leaves the pool and after it reached the owner; B's data is poisoned,
+       POISONED_LINES rises by one, the WB writes nothing and the line stays poisoned
+   * - coherent_co10
+     - both
+     - 150
+     - CO-10: A's RDO committed and its DATA held for want of credits when A falls; B's
+       RDS data, POISONED_LINES, the W beats and a later read must agree on one of the two
+       outcomes that Fatal hosts allows, poison written or none
+   * - coherent_co11
+     - both
+     - 152
+     - CO-11: the fatal owner's WB held in its queue for 400 cycles keeps STATUS.clearing set
+       and the walk waiting without a poison write; the WB then writes the line and a read
+       returns it unpoisoned (DR30)
 
 Capture checks
 --------------
@@ -476,10 +725,11 @@ listed.
      - Reason
    * - single_host_rate
      - small
-     - The ceiling is set by the tracker entries. One host may hold 37 entries (its
-       reserve of 16 and the 21 shared entries that the other host's reserve and
-       LOG_RESERVE leave) over an entry round trip of about 121 cycles, which is 0.305
-       lines per cycle, and the host reaches 96.0% of it against the 97% threshold. The
+     - The ceiling is set by the tracker entries. One host may hold 33 entries (its
+       reserve of 16 and the 17 shared entries that the other host's reserve,
+       LOG_RESERVE and EVICT_RESERVE leave) over an entry round trip of about 121 cycles,
+       which is 0.272 lines per cycle, and the host reaches 96.1% of it against the 97%
+       threshold. The
        shared test of the tracker may refuse the host for a few cycles while shared
        entries are free, as the Trackers section of the specification allows, and the
        ceiling leaves this out.
@@ -543,44 +793,98 @@ tasks or comments of the bench.
        reset under traffic halfway
    * - arbiter
      - ``tb_edg_arbiter``, ``dv/unit/arbiter``
-     - random live traffic, a reset under traffic, replay gate phases, first-class
-       traffic everywhere, capture phases under random traffic with half of them across
-       the wrap of the time base, the directed capture cases case_consecutive_picks,
-       case_same_cycle_heads, case_write_then_read, case_hold_young,
-       case_hold_young_pair, case_drain with and without an early stop,
-       case_late_precut, case_stop_pick and case_collisions, then weighted shares within
-       3% without noise, with noise and with the log requester, and every kind of grant
-       (first class, log, replay, strict and logged) at least once
+     - random live traffic, a reset under traffic, replay gate phases, first-class traffic
+       everywhere, capture phases under random traffic with half of them across the wrap of
+       the time base, all with coherent heads, victims, evictions and walk steps of random
+       rates, the directed capture cases case_consecutive_picks, case_same_cycle_heads,
+       case_write_then_read, case_hold_young, case_hold_young_pair, case_drain with and
+       without an early stop, case_late_precut, case_stop_pick and case_collisions, the
+       filter cases case_evict_pace, case_evict_entry_limit, case_evict_capture_rule,
+       case_slot_hold (DR32), case_walk_alternation, case_replay_evict and
+       case_capture_walk, then weighted shares within 3% without noise, with noise and with
+       the log requester, and every kind of grant (first class, log, replay, strict and
+       logged) and every filter case at least once
    * - ingress
      - ``tb_edg_ingress``, ``dv/unit/ingress``
      - no credit before the map clear ends, five cycles from the port to the queue head,
        random traffic with map writes and stalls, back-pressure with full queues, the
-       full-link-rate phases (one channel with reads popped late and at once, writes,
-       and both, then every channel), one channel with a slow arbiter, capture triggers
-       under map writes, neighbours on one line in one queue, unmapped requests only,
-       each fatal cause (credit overflow, unknown opcode, busy tag, the 129th
-       outstanding request, link down with a restart refused while it lasts, response
-       credit overflow, response timeout), no trace region, lower allowances, traffic
-       after the restarts, and link down during the map clear
+       full-link-rate phases (one channel with reads popped late and at once, writes, and
+       both, then every channel), one channel with a slow arbiter, capture triggers under
+       map writes, "answers between requests" with data into the owner slots, "owner slot
+       at the answer", the decode outcome of every opcode (RDS, RDO, WB and EVC enqueued on
+       coherent extents only, WB and EVC passed on a releasing entry, ERR 1, 2, 3 and 6),
+       neighbours on one line in one queue, unmapped requests only, each fatal cause
+       (credit overflow, unknown opcode, busy tag, the 129th outstanding request, link down
+       with a restart refused while it lasts, response credit overflow, response timeout),
+       the answers of cause 8 ("answer to no snoop", "second answer in the next cycle",
+       "second answer later", "answer to an entry beyond the trackers", "answer with its
+       snoop", "answer to a channel beyond the build") and of cause 9 ("answer without data
+       to a snoop expecting data", "answer with data to a snoop expecting none"), "snoop
+       outstanding at a fatal cycle" and "answer to a snoop from before the restart", the
+       snoop timeout at 1, 2, 3, 7 and 40 cycles with answers at the limit and an
+       unanswered snoop fatal within its bounds, a limit of 0, no trace region, lower
+       allowances, traffic after the restarts, link down during the map clear, and a port
+       without the filter (plain_port)
    * - tracker
      - ``tb_edg_tracker``, ``dv/unit/tracker``
-     - both builds' entry counts (64 and 192) side by side, each through the phases
-       "idle latency", "full rate", "one host", "issue gaps", "back-pressure", "entries
-       exhausted", "reserve and cap", "spill writes", "log reads", "log mixed", "log
-       reserve limit", "log every entry", "shared pool" and "no log reserve", then a reset
-       in mid-traffic and "after reset"
+     - both builds' entry counts (64 and 192) side by side with the filter and 64 entries
+       without it, each through the phases "idle latency", "full rate", "one host", "issue
+       gaps", "back-pressure", "entries exhausted", "reserve and cap", "spill writes", "log
+       reads", "log mixed", "log reserve limit", "log every entry", "shared pool" and "no
+       log reserve" with EVICT_RESERVE in the reserve sum where the filter is built, then a
+       reset in mid-traffic and "after reset", beside the coherent bench below
+   * - tracker, coherent
+     - ``tb_edg_tracker_coherent_bench`` in ``tb_edg_tracker``, ``dv/unit/tracker``
+     - the small build and channel 2 of the large build side by side, each with "write-back
+       before a read" with the answer poisoned and not, "RDS of an owned line", "RDO of an
+       owned line", "WRM of an owned line", "RDO of a shared line", "RD of a line the
+       requester owns", "WR drops the owner's data", "WR of a shared line", "eviction with
+       holders", "eviction with an owner", "eviction without holders", "eviction with a
+       failed write-back", "poison eviction", "fatal owner", "WR to a fatal owner's line",
+       "lost line read", "lost line written", "failed write-back then poison", "failed
+       write-back before a masked write", "WB that lands", "stale WB", "EVC", "owner
+       slots", "owner slot order", "strict issue" against live mode and "eviction reserve"
+       with EVICT_RESERVE 0 and 2, every snoop, memory command and response against the
+       outcome, and every entry free at the end
+   * - tracker_ready
+     - ``tb_edg_tracker_ready``, ``dv/unit/tracker``
+     - the formal, small and large builds' entry counts (4, 64 and 192) side by side, each
+       with lone snoops on an idle channel, "full rate", "slow staging", "withheld
+       credits", in which host 0's snoop queue fills while the other hosts keep moving, and
+       "one host" with snoops between responses of one cycle, every host's responses and
+       snoops against the reference order of the ready list
    * - response
      - ``tb_edg_response``, ``dv/unit/tracker``
-     - "full rate", "throttled", the 129th response credit, the response timeout with no
-       credit given, "fatal under traffic", "fatal host 0", "restart", then a reset in
-       mid-traffic and "after reset"
+     - "full rate" with a quarter of the messages snoops, "throttled", the 129th response
+       credit, "response timeout" for a waiting response and "snoop timeout" for a waiting
+       snoop, three staged snoops leaving one per response credit, "snoops and responses of
+       one queue" in their staging order, "fatal under traffic", "fatal host 0", "restart",
+       then a reset in mid-traffic and "after reset"
+   * - filter
+     - ``tb_edg_filter``, ``dv/unit/filter``
+     - a bench of 4 sets, 2 ways and 4 hosts and one at the small build's size side by
+       side, each with "every row of the outcome table", the DR27 cases of an RDS, RDO and
+       WR to the victim line and the races of an RDS and RDO with an eviction one and two
+       commits after the miss, "commits to one set and one line" one to three cycles apart,
+       "a slot is reserved by every earlier grant and kept until the eviction completes",
+       "victim buffer full and the per-host slot hold" (DR32), "replacement pointer and
+       lowest free way", the pointer of a set emptied by EVCs with and without start walks,
+       a walk of each reason alone and with commits racing, the two fatal walk cases "fatal
+       walk: shared lines cleared, owned lines lost and poisoned" and "fatal walk: readers
+       of lost lines and a poison eviction", "walk paused for a slot", "release walk held
+       while replay is active", "reset in the middle of a walk" and eight random streams,
+       every plan and state against the C model of the filter and every cover point of the
+       bench hit
    * - extent_table
      - ``tb_extent_table``, ``dv/unit/control``
-     - the map clear after reset, random lookups and commands before and after a trace
-       region is set, a release drain held by one slow request, a reset in mid-traffic
-       and the clear again, with every command status at least once, then a command
-       refused in the cycle an add's map write and a release's drain end
-       (refusal_at_end)
+     - the map clear after reset, random lookups and commands with coherent adds and
+       releases before and after a trace region is set, each walk reported by the channels
+       after random delays, a release drain held by one slow request, a coherent release
+       step by step (coherent_release_steps) and the refusal order of every command
+       (refusal_order), a reset in mid-traffic and the clear again, a reset at each step of
+       a coherent release, with every command status at least once, then a command refused
+       in the cycle an add's map write and a release's drain end (refusal_at_end), and a
+       table without the filter that refuses every coherent add (plain_build)
    * - qos
      - ``tb_qos``, ``dv/unit/control``
      - random grants against the bucket model, the floor from zero rates and a refill at
@@ -589,14 +893,18 @@ tasks or comments of the bench.
        mid-traffic, with every load class at least once
    * - regs
      - ``tb_regs``, ``dv/unit/control``
-     - the large, small and formal builds side by side, each with an access held in
-       reset, the reset values, status inputs, the damage of each channel, random
-       accesses with strobes, commits, the trace fields taken with the arm and byte by
-       byte, reads of command registers, unmapped words, the time base, extent command
-       and restart pulses, the interrupts and their enables, a failed log read of each
-       channel, an event in the access phase of its clearing write, the counters, error
-       logs and host status, and a reset in mid-traffic and in the access phase of a
-       write, and beside them a saturating and a wrapping counter against their models
+     - the large, small and formal builds and the large build without the filter side by
+       side, each with an access held in reset, the reset values with BUILD and
+       EVICT_RESERVE as the register table lists them, status inputs with each walk reason
+       and host on each channel alone and the lowest busy channel first, the damage of each
+       channel, random accesses with strobes, commits, the trace fields taken with the arm
+       and byte by byte, reads of command registers, unmapped words, the time base, extent
+       command and restart pulses, the interrupts and their enables, a failed log read of
+       each channel, an event in the access phase of its clearing write, the counters,
+       error logs and host status, the filter counters and STATUS.clearing, an
+       EVICT_RESERVE written as 0 passed on as written, the filter registers unmapped
+       without the filter, and a reset in mid-traffic and in the access phase of a write,
+       and beside them a saturating and a wrapping counter against their models
    * - logger
      - ``tb_edg_trace_logger``, ``dv/unit/logger``
      - "short lossless capture, partial last line", "commit in the stop cycle and a full
@@ -610,7 +918,8 @@ tasks or comments of the bench.
        capture, then a clean capture", "time base wrapping during capture", "failed log
        reads: padding, start records, OKAY with poison", "failed spill writes, the
        damaged line replayed, the damage kept over an arm", "a failed spill write held
-       past half the index space" and six rounds of "random capture and replay"
+       past half the index space" and six rounds of "random capture and replay", with
+       eviction commits and poison evictions among the commits of the random captures
    * - replay
      - ``tb_edg_replay_sequencer``, ``dv/unit/replay``
      - channel 2 of the large build and the one channel of the small build side by
@@ -624,15 +933,19 @@ tasks or comments of the bench.
        the first record and in mid-replay, starts after an abort and after a reset,
        "marked line of padding", "marked line of start records", "marked line of commit
        records", "marked first line", "marked line after empty lines", the length and a
-       stop ending before a marked line, 60 random replays and a start after them, with
-       every outcome of a replay at least once
+       stop ending before a marked line, 60 random replays and a start after them,
+       "evictions among random hosts", "evictions among one host", "evictions only",
+       "eviction line mismatch", "eviction kind mismatch", an eviction record with no victim
+       (cause 1), "evictions with host 0 down" (cause 3) and records waiting for the end of
+       the replay start walk, with every outcome of a replay at least once
    * - trace_control
      - ``tb_edg_trace_control``, ``dv/unit/trace_control``
      - test_immediate, test_refusals (every arm refusal), test_host_trigger,
        test_range_trigger, test_simultaneous, test_window (across the wrap included),
        test_stop_edges, test_flush_and_lost, test_damaged, test_replay (each start
-       refusal alone, done, simultaneous divergences and abort), test_reset and
-       test_random, with each start and stop cause at least three times
+       refusal alone, a walk, a waiting victim and a taken victim slot among them, done,
+       simultaneous divergences and abort), test_reset and test_random with the filters
+       busy at random, with each start and stop cause at least three times
    * - ram
      - ``tb_edg_ram``, ``dv/unit/ram``
      - random writes and reads of the eight arrays of the design's shapes (map, ring,
@@ -678,7 +991,7 @@ that the runner cannot read fails the target.
        memory an unconstrained legal AXI slave
      - k-induction, unbounded (k = 1), in one task for each host; a bounded
        search of depth 16 of both hosts together supplies counterexamples;
-       cover of depth 24
+       cover of depth 24; with COHERENT 0 throughout
      - T1 a busy tag accepted, T2 an offered tracker entry left in the free
        pool, T3 an ERR answered without popping its queue entry, T4 an ERR
        with the tag of the request behind it
@@ -686,7 +999,8 @@ that the runner cannot read fails the target.
      - two grants to one line reach AXI in grant order, each after the earlier
        one has completed, in live and strict issue, with completions in any
        order the AXI rules allow
-     - k-induction, unbounded (k = 4); a bounded search of depth 14
+     - k-induction, unbounded (k = 4), once with COHERENT 1 and the snoop
+       sequencer idle and once with COHERENT 0; a bounded search of depth 14
        supplies counterexamples; cover of depth 22
      - O1 no match against the grant in H2, O2 a strict command held as if it
        had a predecessor, O3 a command presented ahead of the one waiting in
@@ -696,17 +1010,21 @@ that the runner cannot read fails the target.
        within the sum over the other weighted requesters of (2 x W - 1)
        second-class grants to others, and a first-class one within NUM_HOSTS
        first-class grants to others
-     - k-induction, unbounded (k = 2); a bounded search of depth 10 with
-       weights of at most 3 supplies counterexamples; cover of depth 10
+     - k-induction, unbounded (k = 2), with COHERENT 1 and the filter's inputs
+       free; a bounded search of depth 10 with weights of at most 3 supplies
+       counterexamples; cover of depth 10
      - deficit_uncapped, pointer_kept, first_class_frozen
    * - replay
      - a presented record whose named host's head matches is granted within
        the bound of the specification, otherwise the channel diverges within
        REPLAY_TIMEOUT + 1 cycles, and a replaying channel never keeps its gate
        closed without a record for more than 3 cycles while the log offers a
-       line
-     - k-induction, unbounded (k = 12); cover of depth 12
-     - gate_shut, timeout_stuck, done_gate_kept
+       line, and once a record is presented an eviction is granted only for
+       the victim that the record names
+     - k-induction, unbounded (k = 12), with COHERENT 1, coherent heads, and
+       victim slots, victim offers and walk steps free; cover of depth 12
+     - gate_shut, timeout_stuck, done_gate_kept, evict_gate_open an eviction
+       granted for a victim that the record does not name
 
 Each task of the tag proof follows the requests of one host. The other
 host's ingress is replaced by a free driver that only keeps opcodes legal, so
@@ -720,6 +1038,17 @@ so that the induction closes at k = 1. The bounded search and the cover run
 use both real ingress units. The cover run reaches all eleven covers of the
 harness, a read answered with DATA and a write answered with CMP among them,
 by step 22.
+
+With the filter in the design, the proofs cover the rest of the block around
+coherent sharing but not coherent sharing itself. The tag proof runs without
+the filter, so snoop answers on the request lane, the answer checks, fatal
+walks and the snoop-held end of clearing are outside it. The order proof keeps
+the snoop sequencer idle, so coherent commits, evictions, snoops and owner
+slots are outside it, and its lemmas name the sequencer's internal registers.
+The replay proof's filter stand-in makes only start walks that end at once
+and fatal walks, and its gate check reads the arbiter's own victim-slot and
+walk-step terms. The replay proof takes about 260 s with coherent heads, against
+28 s without them.
 
 The wait proof found a fault in the arbiter: a turn holder whose deficit was
 cleared while first-class grants held the pointer still could start a fresh
@@ -893,6 +1222,15 @@ No point is a known miss at present.
    * - ``edg_extent_table_sva.c_coherent_release``
      - the second map write of a coherent release, after the walk
      - ``rtl/checkers/edg_extent_table_sva.sv``
+   * - ``edg_filter_sva.c_walk_step``
+     - a walk step reaching F2
+     - ``rtl/checkers/edg_filter_sva.sv``
+   * - ``edg_filter_sva.c_buffer_full``
+     - every slot of the victim buffer taken
+     - ``rtl/checkers/edg_filter_sva.sv``
+   * - ``edg_filter_sva.c_insert_empty_set``
+     - a line inserted into a set that holds no line
+     - ``rtl/checkers/edg_filter_sva.sv``
    * - ``edg_hazard_sva.c_pipe_match``
      - a grant to the line of the grant before it, still in H1
      - ``rtl/checkers/edg_hazard_sva.sv``
@@ -922,6 +1260,9 @@ No point is a known miss at present.
      - ``rtl/checkers/edg_replay_sequencer_sva.sv``
    * - ``edg_replay_sequencer_sva.c_done_before_marked``
      - a channel done while a failed log line waits behind its last record
+     - ``rtl/checkers/edg_replay_sequencer_sva.sv``
+   * - ``edg_replay_sequencer_sva.c_eviction_granted``
+     - a replayed eviction record granted
      - ``rtl/checkers/edg_replay_sequencer_sva.sv``
    * - ``edg_trace_control_sva.c_arm_while_damaged``
      - an arm taken while TRACE_STATUS.damaged is set
@@ -996,8 +1337,12 @@ edits above it have moved it, applies the change and runs the row's bench there.
 mutant is killed when the bench fails. The target fails on a mutant that survives, on a
 line whose text is gone and on a copy that does not build.
 
-The table has 51 rows, M01 to M53 without M21 and M23, of which 30 change control and 21
-change data.
+The table has 63 rows, M01 to M65 without M21 and M23, of which 37 change control and 26
+change data. M54 to M65 were drawn for the units of coherent sharing, with the commands
+given in the table's header. M55 was first drawn on a priority search for the owner of a
+line, where a search for the highest holder survived because an owned line has a single
+holder. The search became an OR of the holders' numbers, and M55 was moved onto its
+condition.
 
 .. list-table::
    :header-rows: 1
@@ -1007,8 +1352,8 @@ change data.
      - Mutants
      - Modules
    * - ingress
-     - M01 to M04
-     - edg_ingress
+     - M01 to M04, M63, M64
+     - edg_ingress, edg_ingress_snoop
    * - extent_table
      - M05 to M07
      - edg_extent_table
@@ -1016,8 +1361,8 @@ change data.
      - M08 to M10
      - edg_qos
    * - regs
-     - M11 to M13, M41 to M43
-     - edg_regs, edg_regs_trace
+     - M11 to M13, M41 to M43, M65
+     - edg_regs, edg_regs_trace, edg_regs_filter
    * - arbiter
      - M14 to M17, M48 to M50
      - edg_arbiter, edg_arbiter_inflight, edg_arbiter_capture
@@ -1025,8 +1370,8 @@ change data.
      - M18 to M20, M31, M53
      - edg_hazard_list, edg_hazard
    * - tracker
-     - M22, M24 to M26, M51, M52
-     - edg_tracker_complete, edg_tracker_queue, edg_tracker_issue
+     - M22, M24 to M26, M51, M52, M60 to M62
+     - edg_tracker_complete, edg_tracker_queue, edg_tracker_issue, edg_tracker_snoop
    * - response
      - M27 to M30
      - edg_response_host
@@ -1039,10 +1384,13 @@ change data.
    * - logger
      - M44 to M47
      - edg_trace_pack, edg_trace_ring
+   * - filter
+     - M54 to M59
+     - edg_filter, edg_filter_walk
 
 A mutant listed in ``dv/mutants/survivors.tsv`` is not run. It is either proved
 equivalent to the design, with the command of its proof, or waived with its reason,
-and at most two may be waived. Three are listed, so the other 48 must be killed.
+and at most two may be waived. Three are listed, so the other 60 must be killed.
 
 .. list-table::
    :header-rows: 1
@@ -1055,7 +1403,7 @@ and at most two may be waived. Three are listed, so the other 48 must be killed.
      - equivalent
      - A loop bound one past NUM_HOSTS in the arbiter. ``dv/mutants/prove_equivalent.py``
        proved it equivalent with eqy on the arbiter at two hosts and four trackers (PASS,
-       9,399 partitions). Each partition is tried first by a SAT check of depth 4 and
+       9,766 partitions). Each partition is tried first by a SAT check of depth 4 and
        then, if that does not decide it, by an SMT proof of the same depth.
    * - M22
      - waived
