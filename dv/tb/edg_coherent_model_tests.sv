@@ -109,18 +109,25 @@ package edg_coherent_model_tests_pkg;
       filter_counter(channel, "EDG_FREG_LOOKUPS", value);
     endtask
 
+    // a counter of the channel against its value before a step
+    function void expect_rise(string counter, int earlier_value, int value, int expected,
+                              string what);
+      if (value - earlier_value != expected)
+        tb_error($sformatf(
+                 "%s: %s of channel %0d rose by %0d, expected %0d",
+                 what,
+                 counter,
+                 channel,
+                 value - earlier_value,
+                 expected
+                 ));
+    endfunction
+
     // commits on the channel since a count, which places a request before or after a step
     task expect_lookups(int earlier_value, int expected, string what);
       int value;
       lookups_now(value);
-      if (value - earlier_value != expected)
-        tb_error($sformatf(
-                 "%s: %0d commits looked the filter of channel %0d up, expected %0d",
-                 what,
-                 value - earlier_value,
-                 channel,
-                 expected
-                 ));
+      expect_rise("LOOKUPS", earlier_value, value, expected, what);
     endtask
 
     function longint reads_done();
@@ -188,30 +195,17 @@ package edg_coherent_model_tests_pkg;
       filter_counter(channel, "EDG_FREG_POISONED_LINES", value);
     endtask
 
+    // W beats on the channel against the outcome table
     task expect_writes(int earlier_value, int expected, string what);
       int value;
       writes_now(value);
-      if (value - earlier_value != expected)
-        tb_error($sformatf(
-                 "%s: %0d W beats on channel %0d, the outcome table gives %0d",
-                 what,
-                 value - earlier_value,
-                 channel,
-                 expected
-                 ));
+      expect_rise("WRITES", earlier_value, value, expected, what);
     endtask
 
     task expect_poisoned(int earlier_value, int expected, string what);
       int value;
       poisoned_now(value);
-      if (value - earlier_value != expected)
-        tb_error($sformatf(
-                 "%s: POISONED_LINES of channel %0d rose by %0d, expected %0d",
-                 what,
-                 channel,
-                 value - earlier_value,
-                 expected
-                 ));
+      expect_rise("POISONED_LINES", earlier_value, value, expected, what);
     endtask
 
     task expect_alive(int host, string what);
