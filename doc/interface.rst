@@ -716,7 +716,7 @@ The capture rule holds from the start to the stop, and during replay:
 * A host is not granted on a channel in two consecutive cycles, because the line of the entry behind its head is not known in time. This rule also holds while capture is armed, so a host alone on a channel is served at half rate at most while capture is armed, runs or replays.
 * Every command committed under the rule issues on AXI strictly in commit order, and a command committed after the rule ends never issues ahead of one committed under it.
 
-The first two rules apply to the eviction requester as to a host. The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. For a pick in cycle t it compares the head with the grant committed in cycle t-1 and with the grant picked in cycle t-1, which commits in cycle t, and looks up a counting filter of 2048 buckets as it stood in cycle t-1. The bucket of a pool line is the XOR of its bits [10:0], [21:11] and [32:22] and of bits [35:33] zero-extended, so lines p and p XOR 0x4008 always share a bucket. The filter holds every commit made under the rule from the end of its commit cycle until the end of the second cycle after its last R or B, or, for a commit without memory access, until it completes, and an R and a B of one bucket in one cycle lower its count by two. A grant picked while the rule holds is committed under the rule, also when its registered grant falls after the stop. At about 120 commands in flight, about 6% of heads find their bucket taken by another line and wait for up to one memory round trip. A head that waits is granted once no command of its bucket is in flight, in its turn among the other candidates, so it is never starved. Every command committed after the rule ends, woken or new, issues after every command committed under it. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal the commands of its logged commit records, in order, for as long as capture runs. A record on a non-coherent extent gives one command, and a record on a coherent extent or of an eviction gives the commands of Outcomes, applied in order to a filter that starts empty.
+The first two rules apply to the eviction requester as to a host. The in-flight test may report a line as in flight when it is not, which only delays the head, and never when it is. For a pick in cycle t it compares the head with the grant committed in cycle t-1 and with the grant picked in cycle t-1, which commits in cycle t, and looks up a counting filter of 2048 buckets as it stood in cycle t-1. The bucket of a line is the XOR of bits [10:0], [21:11] and [32:22] of its channel line and of bits [35:33] zero-extended, so channel lines c and c XOR 0x4008 always share a bucket. The bucket is taken from the channel line because that is the line the arbiter holds, and on one channel the mapping between pool line and channel line is one to one, so the test is exact in the same way. Pool lines p and p XOR 0x4008 of one channel share a bucket in every build, because their channel lines differ in two bits eleven apart. The filter holds every commit made under the rule from the end of its commit cycle until the end of the second cycle after its last R or B, or, for a commit without memory access, until it completes, and an R and a B of one bucket in one cycle lower its count by two. A grant picked while the rule holds is committed under the rule, also when its registered grant falls after the stop. At about 120 commands in flight, about 6% of heads find their bucket taken by another line and wait for up to one memory round trip. A head that waits is granted once no command of its bucket is in flight, in its turn among the other candidates, so it is never starved. Every command committed after the rule ends, woken or new, issues after every command committed under it. Together with the drain these rules make the AXI command sequence of each channel from its first logged command on equal the commands of its logged commit records, in order, for as long as capture runs. A record on a non-coherent extent gives one command, and a record on a coherent extent or of an eviction gives the commands of Outcomes, applied in order to a filter that starts empty.
 
 Ring and spill
 --------------
