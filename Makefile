@@ -182,6 +182,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_BUILDS ?= $(BUILDS)
 COVERAGE_THRESHOLD := 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_LEAVE_OUT := dv/tests/outside_coverage.txt
 
 # The two testbenches are verilated side by side and compiled from one pool of JOBS jobs. Slow
 # code is compiled without optimization, because each build's table of coverage points is one
@@ -213,7 +214,8 @@ coverage-testbench-%:
 	echo "coverage: $* testbench built in $$wall s, $$((user + system)) s of processor time"
 
 # A failed run still leaves the report, and fails the target after it. The runs take both test
-# lists, so that coverage is counted over every run whether CI runs it in the simulator or not.
+# lists, so that coverage is counted over every run whether CI runs it in the simulator or not,
+# apart from the figure runs of COVERAGE_LEAVE_OUT, which add no point (see the test plan).
 coverage: coverage-build
 	@$(MAKE) --no-print-directory coverage-runs
 
@@ -222,7 +224,7 @@ coverage-runs:
 	@mkdir -p $(COVERAGE_DIR)/runs
 	@status=0; start=$$(date +%s); \
 	python3 dv/run_tests.py --list $(TEST_LIST) --list $(OTHER_BUILD_LIST) --known $(KNOWN_FAILURES) \
-	  --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --only '$(ONLY)' \
+	  --leave-out $(COVERAGE_LEAVE_OUT) --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --only '$(ONLY)' \
 	  --template='$(COVERAGE_DIR)/{build}/tb {plusargs} +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/runs/{name}.{build}.{seed}.dat' \
 	  --param-format='' --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)' \
 	  --select-builds '$(COVERAGE_BUILDS)' || status=1; \

@@ -177,6 +177,19 @@ def read_known(path):
     return known
 
 
+def read_left_out(path):
+    pairs = set()
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) != 2:
+            sys.exit(f"{path}:{number}: expected 'test build', got '{line}'")
+        pairs.add((fields[0], fields[1]))
+    return pairs
+
+
 def build_size(params):
     values = dict(item.split("=", 1) for item in params.split())
     return int(values.get("NUM_HOSTS", 1))
@@ -217,10 +230,21 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--select-builds", default="", help="space-separated builds to run, all when empty")
+    parser.add_argument("--leave-out", action="append", default=[],
+                        help="a list of 'test build' pairs not to run, given once or more")
     args = parser.parse_args()
 
     builds = dict(args.build)
-    runs = [run for path in args.list for run in read_list(path) if re.search(args.only, run[0])]
+    runs = [run for path in args.list for run in read_list(path)]
+    for path in args.leave_out:
+        pairs = read_left_out(path)
+        # a line that names no run is refused, so the list follows renamed tests
+        stale = pairs - {(run[0], run[1]) for run in runs}
+        if stale:
+            sys.exit(f"{path}: no run in the lists for " + ", ".join(f"{name} {build}" for name, build in sorted(stale)))
+        runs = [run for run in runs if (run[0], run[1]) not in pairs]
+        print(f"{len(pairs)} runs left out, as {path} lists")
+    runs = [run for run in runs if re.search(args.only, run[0])]
     if args.select_builds:
         selected = args.select_builds.split()
         print(f"runs of the builds {', '.join(selected)} only")
