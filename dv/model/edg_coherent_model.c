@@ -120,6 +120,50 @@ void edg_model_lost_line(int host, int64_t host_line)
 int64_t edg_model_poison_writes(int channel) { return (int64_t)poison_writes[channel]; }
 
 
+/*
+ * Commit order derived from the ports, for tests whose commits overlap. Each line keeps its commits in port
+ * order and, per host, the responses and snoops that the host received for it. A host's commits on one line
+ * leave its channel queue in port order, a commit is made at least DERIVE_PORT_TO_COMMIT cycles after its request
+ * was at the port and before its response and its snoops leave, commits of one channel take distinct cycles, and
+ * each host sees its responses and snoops of the line in commit order. Any order that meets these rules and the
+ * outcome table is accepted.
+ */
+#define DERIVE_PORT_TO_COMMIT 6
+#define DERIVE_STATES_MOST (1 << 20)
+#define DERIVE_LINES (1u << 10)
+
+typedef struct {
+  int host;
+  int op;
+  int tag;
+  int64_t sent;
+  int64_t answered;
+} derive_commit_t;
+
+typedef struct {
+  int opcode;
+  int commit;
+  int snoop_id;
+  int64_t cycle;
+} derive_event_t;
+
+typedef struct derive_line {
+  uint64_t pool;
+  derive_commit_t *commits;
+  int commit_count;
+  int commit_size;
+  derive_event_t *events[EDG_MAX_HOSTS];
+  int event_count[EDG_MAX_HOSTS];
+  int event_size[EDG_MAX_HOSTS];
+  struct derive_line *next;
+} derive_line_t;
+
+static int deriving;
+static int derive_checked;
+static derive_line_t *derive_lines[DERIVE_LINES];
+static derive_line_t *derive_tag_line[EDG_MAX_HOSTS][256];
+static int derive_tag_commit[EDG_MAX_HOSTS][256];
+
 /* outstanding snoops per host, by snoop ID */
 static int snoop_out[EDG_MAX_HOSTS][1 << EDG_SNOOP_ID_BITS];
 static uint64_t snoop_pool[EDG_MAX_HOSTS][1 << EDG_SNOOP_ID_BITS];
@@ -281,6 +325,368 @@ static int apply_commit(int host, int op, uint64_t pool, int channel, int64_t cy
   return must_write;
 }
 
+/* commit order derived from the ports */
+
+void edg_model_coherent_derive(int on)
+{
+  deriving = on;
+  derive_checked = 0;
+}
+
+static derive_line_t *derive_line(uint64_t pool)
+{
+  uint32_t bucket = (uint32_t)((pool * 0x9E3779B97F4A7C15ull) >> 54) & (DERIVE_LINES - 1);
+  for (derive_line_t *line = derive_lines[bucket]; line; line = line->next)
+    if (line->pool == pool) return line;
+  derive_line_t *line = (derive_line_t *)calloc(1, sizeof(derive_line_t));
+  if (!line) {
+    fprintf(stderr, "edg_coherent_model: out of memory\n");
+    exit(1);
+  }
+  line->pool = pool;
+  line->next = derive_lines[bucket];
+  derive_lines[bucket] = line;
+  return line;
+}
+
+static void *derive_grow(void *items, int *size, size_t item)
+{
+  *size = *size ? 2 * *size : 64;
+  void *grown = realloc(items, (size_t)*size * item);
+  if (!grown) {
+    fprintf(stderr, "edg_coherent_model: out of memory\n");
+    exit(1);
+  }
+  return grown;
+}
+
+static void derive_event(derive_line_t *line, int host, int opcode, int commit, int snoop_id, int64_t cycle)
+{
+  if (line->event_count[host] == line->event_size[host])
+    line->events[host] =
+        (derive_event_t *)derive_grow(line->events[host], &line->event_size[host], sizeof(derive_event_t));
+  derive_event_t *event = &line->events[host][line->event_count[host]++];
+  event->opcode = opcode;
+  event->commit = commit;
+  event->snoop_id = snoop_id;
+  event->cycle = cycle;
+}
+
+static void derive_request(int host, int tag, int op, uint64_t pool, int64_t cycle)
+{
+  derive_line_t *line = derive_line(pool);
+  if (line->commit_count == line->commit_size)
+    line->commits = (derive_commit_t *)derive_grow(line->commits, &line->commit_size, sizeof(derive_commit_t));
+  derive_commit_t *commit = &line->commits[line->commit_count];
+  commit->host = host;
+  commit->op = op;
+  commit->tag = tag;
+  commit->sent = cycle;
+  commit->answered = -1;
+  derive_tag_line[host][tag & 0xFF] = line;
+  derive_tag_commit[host][tag & 0xFF] = line->commit_count++;
+}
+
+static void derive_response(int host, int tag, int64_t cycle)
+{
+  derive_line_t *line = derive_tag_line[host][tag & 0xFF];
+  if (!line) return;
+  int index = derive_tag_commit[host][tag & 0xFF];
+  derive_tag_line[host][tag & 0xFF] = NULL;
+  line->commits[index].answered = cycle;
+  derive_event(line, host, -1, index, 0, cycle);
+}
+
+/* one search state: the next commit of each host, the next event seen by each host, the line and the commit cycle */
+typedef struct {
+  int next_commit[EDG_MAX_HOSTS];
+  int next_event[EDG_MAX_HOSTS];
+  int holders;
+  int owner;
+  int64_t last;
+  int tried;
+  int order[EDG_MAX_HOSTS];
+} derive_state_t;
+
+typedef struct {
+  uint64_t key;
+  int64_t last;
+  int used;
+} derive_seen_t;
+
+static uint64_t derive_key(const derive_state_t *state, int hosts)
+{
+  uint64_t key = 0xCBF29CE484222325ull;
+  for (int h = 0; h < hosts; h++) {
+    key = (key ^ (uint64_t)state->next_commit[h]) * 0x100000001B3ull;
+    key = (key ^ (uint64_t)state->next_event[h]) * 0x100000001B3ull;
+  }
+  key = (key ^ (uint64_t)state->holders) * 0x100000001B3ull;
+  key = (key ^ (uint64_t)(state->owner + 1)) * 0x100000001B3ull;
+  return key;
+}
+
+/* a state seen before with an earlier or equal commit cycle can lead nowhere new */
+static int derive_visit(derive_seen_t *seen, const derive_state_t *state, int hosts, int *used)
+{
+  uint64_t key = derive_key(state, hosts);
+  uint32_t at = (uint32_t)(key >> 40) & (DERIVE_STATES_MOST - 1);
+  for (;;) {
+    if (!seen[at].used) {
+      if (*used >= DERIVE_STATES_MOST / 2) return -1;
+      seen[at].used = 1;
+      seen[at].key = key;
+      seen[at].last = state->last;
+      (*used)++;
+      return 1;
+    }
+    if (seen[at].key == key) {
+      if (seen[at].last <= state->last) return 0;
+      seen[at].last = state->last;
+      return 1;
+    }
+    at = (at + 1) & (DERIVE_STATES_MOST - 1);
+  }
+}
+
+/* hosts whose next commit arrived first are tried first */
+static void derive_order(const derive_line_t *line, int **commits_of, const int *counts, derive_state_t *state,
+                         int hosts)
+{
+  for (int h = 0; h < hosts; h++) state->order[h] = h;
+  for (int i = 1; i < hosts; i++)
+    for (int j = i; j > 0; j--) {
+      int a = state->order[j - 1], b = state->order[j];
+      int64_t sent_a = state->next_commit[a] < counts[a] ? line->commits[commits_of[a][state->next_commit[a]]].sent
+                                                          : INT64_MAX;
+      int64_t sent_b = state->next_commit[b] < counts[b] ? line->commits[commits_of[b][state->next_commit[b]]].sent
+                                                          : INT64_MAX;
+      if (sent_b >= sent_a) break;
+      state->order[j - 1] = b;
+      state->order[j] = a;
+    }
+  state->tried = 0;
+}
+
+/* the commit of a host placed next, if the ports allow it; the next state is written */
+static int derive_step(const derive_line_t *line, int **commits_of, const int *counts, const derive_state_t *state,
+                       int host, int hosts, derive_state_t *next)
+{
+  if (state->next_commit[host] >= counts[host]) return 0;
+  int index = commits_of[host][state->next_commit[host]];
+  const derive_commit_t *commit = &line->commits[index];
+  if (state->next_event[host] >= line->event_count[host]) return 0;
+  const derive_event_t *own = &line->events[host][state->next_event[host]];
+  if (own->opcode != -1 || own->commit != index) return 0;
+  int64_t cycle = commit->sent + DERIVE_PORT_TO_COMMIT;
+  if (cycle <= state->last) cycle = state->last + 1;
+  if (cycle >= commit->answered) return 0;
+  *next = *state;
+  int snoops[EDG_MAX_HOSTS];
+  outcome(&next->holders, &next->owner, host, commit->op, snoops);
+  int snoop_id = -1;
+  for (int h = 0; h < hosts; h++) {
+    if (!snoops[h]) continue;
+    if (next->next_event[h] >= line->event_count[h]) return 0;
+    const derive_event_t *event = &line->events[h][next->next_event[h]];
+    if (event->opcode != snoops[h] || event->cycle <= cycle) return 0;
+
+    /* every snoop of one commit carries its tracker entry */
+    if (snoop_id >= 0 && event->snoop_id != snoop_id) return 0;
+    snoop_id = event->snoop_id;
+    next->next_event[h]++;
+  }
+  next->next_event[host]++;
+  next->next_commit[host]++;
+  next->last = cycle;
+  return 1;
+}
+
+static void derive_event_text(const derive_line_t *line, int host, int at, char *text, size_t size)
+{
+  if (at >= line->event_count[host]) {
+    snprintf(text, size, "nothing");
+    return;
+  }
+  const derive_event_t *event = &line->events[host][at];
+  if (event->opcode < 0)
+    snprintf(text, size, "the response to opcode %d tag %d sent in cycle %lld, in cycle %lld",
+             line->commits[event->commit].op, line->commits[event->commit].tag,
+             (long long)line->commits[event->commit].sent, (long long)event->cycle);
+  else
+    snprintf(text, size, "snoop opcode %d ID 0x%03x in cycle %lld", event->opcode, event->snoop_id,
+             (long long)event->cycle);
+}
+
+/* a depth-first search over the orders that the ports allow; 1 when one explains every event */
+static int derive_line_check(derive_line_t *line, derive_seen_t *seen, int64_t cycle, int *holders_out,
+                             int *owner_out)
+{
+  int hosts = model_hosts();
+  int counts[EDG_MAX_HOSTS] = {0};
+  int *commits_of[EDG_MAX_HOSTS];
+  int events_total = 0;
+  for (int h = 0; h < hosts; h++) {
+    commits_of[h] = (int *)calloc((size_t)line->commit_count + 1, sizeof(int));
+    if (!commits_of[h]) exit(1);
+    events_total += line->event_count[h];
+  }
+  for (int i = 0; i < line->commit_count; i++) {
+    derive_commit_t *commit = &line->commits[i];
+    commits_of[commit->host][counts[commit->host]++] = i;
+    if (commit->answered < 0)
+      model_fail(cycle, "pool line 0x%llx: host %d opcode %d tag %d of cycle %lld was never answered, so its "
+                 "commit cannot be placed", (unsigned long long)line->pool, commit->host, commit->op, commit->tag,
+                 (long long)commit->sent);
+  }
+  derive_state_t *stack = (derive_state_t *)calloc((size_t)line->commit_count + 1, sizeof(derive_state_t));
+  if (!stack) exit(1);
+  memset(seen, 0, sizeof(derive_seen_t) * DERIVE_STATES_MOST);
+  int used = 0;
+  int depth = 0;
+  int deepest = 0;
+  derive_state_t deepest_state;
+  int found = 0;
+  int overflow = 0;
+  stack[0].owner = -1;
+  stack[0].last = INT64_MIN / 2;
+  derive_order(line, commits_of, counts, &stack[0], hosts);
+  deepest_state = stack[0];
+  while (depth >= 0 && !found && !overflow) {
+    derive_state_t *state = &stack[depth];
+    if (depth == line->commit_count) {
+      int all = 1;
+      for (int h = 0; h < hosts; h++)
+        if (state->next_event[h] != line->event_count[h]) all = 0;
+      if (all) {
+        found = 1;
+        break;
+      }
+      depth--;
+      continue;
+    }
+    if (state->tried >= hosts) {
+      depth--;
+      continue;
+    }
+    int host = state->order[state->tried++];
+    derive_state_t *next = &stack[depth + 1];
+    if (!derive_step(line, commits_of, counts, state, host, hosts, next)) continue;
+    int visit = derive_visit(seen, next, hosts, &used);
+    if (visit < 0) overflow = 1;
+    if (visit <= 0) continue;
+    depth++;
+    derive_order(line, commits_of, counts, next, hosts);
+    if (depth > deepest) {
+      deepest = depth;
+      deepest_state = *next;
+    }
+  }
+  if (found) {
+    *holders_out = stack[line->commit_count].holders;
+    *owner_out = stack[line->commit_count].owner;
+  } else if (overflow)
+    model_fail(cycle, "pool line 0x%llx: the commit order search gave up after %d states, so the snoops of its %d "
+               "commits are not judged", (unsigned long long)line->pool, used, line->commit_count);
+  else {
+    model_fail(cycle, "pool line 0x%llx: no commit order of its %d commits explains the %d responses and snoops at the "
+               "ports; at most %d commits can be placed, with holders 0x%02x and owner %d after them",
+               (unsigned long long)line->pool, line->commit_count, events_total, deepest, deepest_state.holders,
+               deepest_state.owner);
+    for (int h = 0; h < hosts; h++) {
+      char seen_text[160];
+      char commit_text[96];
+      derive_event_text(line, h, deepest_state.next_event[h], seen_text, sizeof(seen_text));
+      if (deepest_state.next_commit[h] < counts[h]) {
+        derive_commit_t *commit = &line->commits[commits_of[h][deepest_state.next_commit[h]]];
+        snprintf(commit_text, sizeof(commit_text), "opcode %d tag %d sent in cycle %lld", commit->op, commit->tag,
+                 (long long)commit->sent);
+      } else
+        snprintf(commit_text, sizeof(commit_text), "none");
+      if (line->event_count[h] || counts[h])
+        printf("  host %d: next commit %s, next at its port %s\n", h, commit_text, seen_text);
+    }
+  }
+  for (int h = 0; h < hosts; h++) free(commits_of[h]);
+  free(stack);
+  return found;
+}
+
+/*
+ * Every line's commits against the ports, once every host is idle. The state that the order found leaves is
+ * written into the model's filter for the comparison with the host caches. Returns the lines checked, or minus the
+ * lines that failed.
+ */
+int edg_model_coherent_derive_check(int64_t cycle)
+{
+  derive_seen_t *seen = (derive_seen_t *)malloc(sizeof(derive_seen_t) * DERIVE_STATES_MOST);
+  if (!seen) exit(1);
+  int checked = 0, failed = 0;
+  derive_checked = 1;
+  for (uint32_t b = 0; b < DERIVE_LINES; b++)
+    for (derive_line_t *line = derive_lines[b]; line; line = line->next) {
+      int holders = 0, owner = -1;
+      checked++;
+      if (!derive_line_check(line, seen, cycle, &holders, &owner)) {
+        failed++;
+        continue;
+      }
+      coherent_line_t *state = line_find(line->pool, 1);
+      state->holders = holders;
+      state->owner = owner;
+    }
+  free(seen);
+  return failed ? -failed : checked;
+}
+
+/* the longest list of one line, for the test's report */
+int edg_model_coherent_derive_most(void)
+{
+  int most = 0;
+  for (uint32_t b = 0; b < DERIVE_LINES; b++)
+    for (derive_line_t *line = derive_lines[b]; line; line = line->next)
+      if (line->commit_count > most) most = line->commit_count;
+  return most;
+}
+
+static void derive_reset(void)
+{
+  for (uint32_t b = 0; b < DERIVE_LINES; b++) {
+    derive_line_t *line = derive_lines[b];
+    while (line) {
+      derive_line_t *next = line->next;
+      free(line->commits);
+      for (int h = 0; h < (int)EDG_MAX_HOSTS; h++) free(line->events[h]);
+      free(line);
+      line = next;
+    }
+    derive_lines[b] = NULL;
+  }
+  memset(derive_tag_line, 0, sizeof(derive_tag_line));
+  derive_checked = 0;
+}
+
+/*
+ * The memory commands of one logged commit on a coherent line, from the line's state before it, which it
+ * updates: a write-back of the owner's line first, then the commit's own access. An eviction record leaves the
+ * line absent, and its write-back of an owned victim is a poison write when the kind is 1.
+ */
+void coherent_log_commands(int *holders, int *owner, int host, int op, int *write_back, int *own_access)
+{
+  int snoops[EDG_MAX_HOSTS];
+  int owned_by_other = *owner >= 0 && *owner != host;
+  if (op == (int)EDG_RECORD_OP_EVICT) {
+    *write_back = *owner >= 0;
+    *own_access = 0;
+    *holders = 0;
+    *owner = -1;
+    return;
+  }
+  *write_back = owned_by_other && op != (int)EDG_OP_WR && op != (int)EDG_OP_WB && op != (int)EDG_OP_EVC;
+  int must_write = outcome(holders, owner, host, op, snoops);
+  *own_access = op == (int)EDG_OP_WB ? must_write : op != (int)EDG_OP_EVC;
+}
+
 /*
  * The commits of hosts a and b to one line, a first or b first, from a state of the line: the holders and owner left,
  * and the snoops each of the two hosts gets, host a in bits [7:0] and host b in [15:8], the first snoop of a host in
@@ -307,7 +713,7 @@ int edg_model_coherent_pair(int holders, int owner, int host_a, int op_a, int ho
 
 int coherent_request(int host, int tag, int op, uint64_t pool, int channel, int passes, int coherent, int64_t cycle)
 {
-  (void)tag;
+  if (deriving && passes && coherent) derive_request(host, tag, op, pool, cycle);
   if (!passes || !coherent || !ordered) return 0;
   if (holding) {
     if (held_commit_count == HELD_MAX) {
@@ -397,10 +803,8 @@ int edg_model_coherent_release(int first_host, int either_order)
 /* every request on a coherent extent that passed decode committed and looked the filter up once */
 void coherent_response(int host, int tag, int channel, int coherent, int passed, int64_t cycle)
 {
-  (void)host;
-  (void)tag;
-  (void)cycle;
   if (!passed || channel < 0 || channel >= (int)EDG_MAX_CHANNELS) return;
+  if (deriving && coherent) derive_response(host, tag, cycle);
   filters[channel].answered++;
   if (coherent) filters[channel].commits++;
 }
@@ -446,6 +850,7 @@ void edg_model_snoop(int host, int opcode, int64_t host_line, int snoop_id, int6
   snoop_eviction[host][snoop_id] = 0;
   if (channel < model_channels()) filters[channel].snoops++;
   (void)entry;
+  if (deriving) derive_event(derive_line((uint64_t)pool), host, opcode, -1, snoop_id, cycle);
   if (!ordered) return;
   if (holding) {
     if (held_snoop_count == HELD_MAX) model_fail(cycle, "coherent model: too many snoops held for one race");
@@ -648,6 +1053,7 @@ void coherent_reset(void)
   memset(poison_writes, 0, sizeof(poison_writes));
   memset(hits_below, 0, sizeof(hits_below));
   memset(hits_above, 0, sizeof(hits_above));
+  derive_reset();
   lost_count = 0;
   expected_count = 0;
   holding = 0;
@@ -658,6 +1064,7 @@ void coherent_reset(void)
 /* every owner's answer was written back or discarded, and every snoop the order needs was seen */
 void coherent_final(int64_t cycle)
 {
+  if (deriving && !derive_checked) model_fail(cycle, "coherent model: the commit order was recorded but never checked");
   for (int c = 0; c < model_channels(); c++)
     for (int e = 0; e < ENTRIES; e++) {
       owner_data_t *slot = &owner_data[c][e];

@@ -53,6 +53,7 @@ void coherent_reset(void);
 void coherent_host_down(int host);
 void coherent_final(int64_t cycle);
 int coherent_pool_is_coherent(uint64_t pool);
+void coherent_log_commands(int *holders, int *owner, int host, int op, int *write_back, int *own_access);
 void edg_model_coherent_build(int sets, int ways);
 
 /* from the memory model */

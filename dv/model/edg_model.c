@@ -1050,7 +1050,8 @@ void edg_model_request(int host, int tag, int op, int64_t host_line, int64_t mas
   }
 
   trace_note_request(host, tag, op, request->candidate[0].pool, request->candidate[0].channel,
-                     request->candidate[0].status, request->candidate_count > 1, request->uid, cycle);
+                     request->candidate[0].status, request->candidate_count > 1,
+                     request->candidate[0].mapping && request->candidate[0].mapping->coherent, request->uid, cycle);
 
   candidate_t *first = &request->candidate[0];
   request->must_write =
@@ -1244,6 +1245,7 @@ void edg_model_response(int host, int tag, int opcode, const svBitVecVal *data, 
 void edg_model_host_down(int host, int64_t cycle)
 {
   coherent_host_down(host);
+  trace_note_host_down(host, cycle);
   for (int tag = 0; tag < (int)EDG_TAGS; tag++) {
     request_t *request = tag_table[host][tag];
     if (!request) continue;

@@ -7,6 +7,7 @@
 #include "svdpi.h"
 #include "edg_regs.h"
 #include "edg_trace_model.h"
+#include "edg_coherent_model.h"
 
 /* some simulators build this file as C++ */
 #ifdef __cplusplus
@@ -52,10 +53,13 @@ typedef struct {
   int channel;
   int status;
   int ambiguous;
+  int coherent;
   uint64_t pool;
   uint64_t uid;
   int64_t cycle;
   int logged;
+  int walked;
+  int walk_commands;
 } sent_t;
 
 typedef struct {
@@ -108,6 +112,9 @@ static trace_channel_t trace_channels[EDG_MAX_CHANNELS];
 
 static int time_known;
 static int64_t time_offset;
+
+/* the first cycle in which a host went inactive, -1 when none has; only a fatal walk makes poison evictions */
+static int64_t first_down = -1;
 
 static struct {
   int armed;
@@ -225,7 +232,7 @@ int64_t edg_trace_cycle_of(int64_t time, int64_t near) { return cycle_of((uint64
 /* requests and memory commands */
 
 void trace_note_request(int host, int tag, int op, uint64_t pool, int channel, int status, int ambiguous,
-                        uint64_t uid, int64_t cycle)
+                        int coherent, uint64_t uid, int64_t cycle)
 {
   sent_list_t *list = &sent[host];
   if (list->count == list->size) list->items = (sent_t *)grow(list->items, &list->size, sizeof(sent_t));
@@ -236,9 +243,16 @@ void trace_note_request(int host, int tag, int op, uint64_t pool, int channel, i
   item->channel = status == EDG_ERR_NONE ? channel : -1;
   item->status = status;
   item->ambiguous = ambiguous;
+  item->coherent = coherent;
   item->pool = pool;
   item->uid = uid;
   item->cycle = cycle;
+}
+
+void trace_note_host_down(int host, int64_t cycle)
+{
+  (void)host;
+  if (first_down < 0) first_down = cycle;
 }
 
 long trace_note_host_command(int channel, uint64_t pool, int write, int64_t cycle)
@@ -364,6 +378,7 @@ void trace_note_reset(int64_t cycle)
   }
   memset(&capture, 0, sizeof(capture));
   time_known = 0;
+  first_down = -1;
   for (int c = 0; c < (int)EDG_MAX_CHANNELS; c++) damage[c].count = 0;
 }
 
@@ -620,14 +635,129 @@ static int compare_u64(const void *a, const void *b)
   return x < y ? -1 : x > y;
 }
 
+/*
+ * The host commands at memory that a channel's records give, in order. A record on a plain extent gives one
+ * command. A coherent commit and an eviction give the commands of the outcome table, applied in log order to a
+ * filter that starts empty: a write-back (uid 0) before the commit's own access. A gap stands for as many commands
+ * as it lost, which holds only for plain records.
+ */
+typedef struct {
+  size_t record;
+  int skip;
+  int coherent;
+  int check_uid;
+  uint64_t pool;
+  int write;
+  uint64_t uid;
+} expected_t;
+
+typedef struct {
+  uint64_t pool;
+  int holders;
+  int owner;
+} walk_line_t;
+
+static sent_t *record_request(const record_t *record, int64_t cut_cycle)
+{
+  if (record->op == (int)EDG_RECORD_OP_EVICT || record->host >= model_hosts()) return NULL;
+  return sent_at(record->host, cycle_of(record->time, cut_cycle) - 1);
+}
+
+static expected_t *expected_build(int channel, const record_t *records, size_t count, int64_t cut_cycle,
+                                  size_t *expected_count, size_t *eviction_commands, int64_t now)
+{
+  expected_t *list = (expected_t *)calloc(2 * count + 1, sizeof(expected_t));
+  walk_line_t *lines = NULL;
+  size_t line_count = 0, line_size = 0, n = 0;
+  int gap_seen = 0, gap_reported = 0;
+  if (!list) exit(2);
+  *eviction_commands = 0;
+  for (int h = 0; h < model_hosts(); h++)
+    for (size_t i = 0; i < sent[h].count; i++) {
+      sent[h].items[i].walked = 0;
+      sent[h].items[i].walk_commands = 0;
+    }
+  for (size_t i = 1; i < count && records[i].type != (int)EDG_RECORD_STOP; i++) {
+    const record_t *record = &records[i];
+    if (record->type == (int)EDG_RECORD_GAP) {
+      gap_seen = 1;
+      list[n].record = i;
+      list[n].skip = 1;
+      list[n].uid = record->line;
+      n++;
+      continue;
+    }
+    if (record->type != (int)EDG_RECORD_COMMIT) continue;
+    sent_t *request = record_request(record, cut_cycle);
+    int eviction = record->op == (int)EDG_RECORD_OP_EVICT;
+    size_t before = n;
+    if (!eviction && !(request && request->coherent)) {
+      list[n].record = i;
+      list[n].pool = record->line;
+      list[n].write = record->op != (int)EDG_OP_RD;
+      list[n].uid = request ? request->uid : 0;
+      list[n].check_uid = request != NULL;
+      n++;
+    } else {
+      if (gap_seen && !gap_reported) {
+        check_fail(now, "channel %d record %zu: a coherent commit after a gap, whose lost commits leave the line's "
+                   "state unknown", channel, i);
+        gap_reported = 1;
+      }
+      walk_line_t *line = NULL;
+      for (size_t l = 0; l < line_count && !line; l++)
+        if (lines[l].pool == record->line) line = &lines[l];
+      if (!line) {
+        if (line_count == line_size) lines = (walk_line_t *)grow(lines, &line_size, sizeof(walk_line_t));
+        line = &lines[line_count++];
+        line->pool = record->line;
+        line->holders = 0;
+        line->owner = -1;
+      }
+      int write_back, own_access;
+      coherent_log_commands(&line->holders, &line->owner, eviction ? 0 : record->host, record->op, &write_back,
+                            &own_access);
+      if (write_back) {
+        list[n].record = i;
+        list[n].coherent = 1;
+        list[n].pool = record->line;
+        list[n].write = 1;
+        list[n].uid = 0;
+        list[n].check_uid = 1;
+        n++;
+      }
+      if (own_access) {
+        list[n].record = i;
+        list[n].coherent = 1;
+        list[n].pool = record->line;
+        list[n].write = !op_reads(record->op);
+        list[n].uid = list[n].write && request ? request->uid : 0;
+        list[n].check_uid = list[n].write && request != NULL;
+        n++;
+      }
+      if (eviction) *eviction_commands += n - before;
+    }
+    if (request) {
+      request->walked = 1;
+      request->walk_commands = (int)(n - before);
+    }
+  }
+  free(lines);
+  *expected_count = n;
+  return list;
+}
+
 /* commands at and after the first logged one are exactly the post-cut requests of the channel */
-static void post_cut_check(int channel, int64_t cut_cycle, size_t first, int64_t now)
+static void post_cut_check(int channel, int64_t cut_cycle, size_t first, const expected_t *list, size_t listed,
+                           int64_t now)
 {
   trace_channel_t *state = &trace_channels[channel];
   size_t most = state->command_count - first + 1;
-  uint64_t *expected_reads = (uint64_t *)calloc(state->command_count + 1, sizeof(uint64_t));
+  size_t expected_most = state->command_count + listed + 1;
+  for (int h = 0; h < model_hosts(); h++) expected_most += sent[h].count;
+  uint64_t *expected_reads = (uint64_t *)calloc(expected_most, sizeof(uint64_t));
   uint64_t *seen_reads = (uint64_t *)calloc(most, sizeof(uint64_t));
-  uint64_t *expected_writes = (uint64_t *)calloc(state->command_count + 1, sizeof(uint64_t));
+  uint64_t *expected_writes = (uint64_t *)calloc(expected_most, sizeof(uint64_t));
   uint64_t *seen_writes = (uint64_t *)calloc(most, sizeof(uint64_t));
   size_t reads = 0, writes = 0, read_seen = 0, write_seen = 0;
   int printed = 0;
@@ -636,10 +766,15 @@ static void post_cut_check(int channel, int64_t cut_cycle, size_t first, int64_t
     const sent_list_t *list = &sent[h];
     for (size_t i = first_sent_from(list, cut_cycle - 1); i < list->count; i++) {
       const sent_t *item = &list->items[i];
-      if (item->channel != channel) continue;
+      if (item->channel != channel || (item->coherent && item->walked)) continue;
       if (item->op == EDG_OP_RD) expected_reads[reads++] = item->pool;
       else expected_writes[writes++] = item->uid;
     }
+  }
+  for (size_t i = 0; i < listed; i++) {
+    if (list[i].skip || !list[i].coherent) continue;
+    if (list[i].write) expected_writes[writes++] = list[i].uid;
+    else expected_reads[reads++] = list[i].pool;
   }
   for (size_t i = first; i < state->command_count; i++) {
     if (state->commands[i].write) seen_writes[write_seen++] = state->commands[i].uid;
@@ -683,16 +818,25 @@ static void post_cut_check(int channel, int64_t cut_cycle, size_t first, int64_t
   free(seen_writes);
 }
 
-static size_t post_cut_count(int channel, int64_t cut_cycle, int64_t now)
+/* host commands at memory from the first logged one on: those of the records, and one for each plain post-cut
+   request without a record */
+static size_t post_cut_count(int channel, int64_t cut_cycle, size_t eviction_commands, int64_t now)
 {
-  size_t count = 0;
+  size_t count = eviction_commands;
+  int unplaced = 0;
   for (int h = 0; h < model_hosts(); h++) {
     const sent_list_t *list = &sent[h];
     for (size_t i = first_sent_from(list, cut_cycle - 1); i < list->count; i++) {
-      if (list->items[i].ambiguous && list->items[i].status == EDG_ERR_NONE)
+      const sent_t *item = &list->items[i];
+      if (item->ambiguous && item->status == EDG_ERR_NONE)
         check_fail(now, "host %d request in cycle %lld raced an extent command, which the capture check cannot judge",
-                   h, (long long)list->items[i].cycle);
-      if (list->items[i].channel == channel) count++;
+                   h, (long long)item->cycle);
+      if (item->channel != channel) continue;
+      if (item->walked) count += (size_t)item->walk_commands;
+      else if (!item->coherent) count++;
+      else if (unplaced++ == 0)
+        check_fail(now, "channel %d: host %d coherent request in cycle %lld has no record, so its commands at memory "
+                   "are not known", channel, h, (long long)item->cycle);
     }
   }
   return count;
@@ -732,7 +876,8 @@ static void unlogged_report(int channel, int64_t cut_cycle, const record_t *reco
   if ((capture.ctrl & (int)EDG_TRACE_CTRL_BEST_EFFORT_MASK) != 0) return;
   for (int h = 0; h < (int)EDG_MAX_HOSTS; h++) last_arrival[h] = -1;
   for (size_t i = 1; i < stop_index; i++)
-    if (records[i].type == (int)EDG_RECORD_COMMIT && records[i].host < model_hosts()) {
+    if (records[i].type == (int)EDG_RECORD_COMMIT && records[i].op != (int)EDG_RECORD_OP_EVICT &&
+        records[i].host < model_hosts()) {
       int64_t arrival = cycle_of(records[i].time, cut_cycle);
       if (arrival > last_arrival[records[i].host]) last_arrival[records[i].host] = arrival;
     }
@@ -760,24 +905,23 @@ typedef struct {
 
 /* one channel's records from the start to the stop, against its commands at memory */
 /* records that differ from the host commands at memory, read from the given command on */
-static int64_t order_walk(int channel, const record_t *records, size_t count, int64_t cut_cycle, size_t first)
+static int command_differs(const axi_command_t *command, const expected_t *want)
+{
+  return command->pool != want->pool || command->write != want->write ||
+         (want->write && want->check_uid && command->uid != want->uid);
+}
+
+static int64_t order_walk(int channel, const expected_t *list, size_t listed, size_t first)
 {
   const trace_channel_t *state = &trace_channels[channel];
   int64_t mismatches = 0;
   size_t at = first;
-  for (size_t i = 1; i < count && records[i].type != (int)EDG_RECORD_STOP; i++) {
-    const record_t *record = &records[i];
-    if (record->type == (int)EDG_RECORD_GAP) {
-      at += record->line < state->command_count - at ? record->line : state->command_count - at;
+  for (size_t i = 0; i < listed; i++) {
+    if (list[i].skip) {
+      at += list[i].uid < state->command_count - at ? list[i].uid : state->command_count - at;
       continue;
     }
-    if (record->type != (int)EDG_RECORD_COMMIT) continue;
-    const sent_t *request =
-        record->host < model_hosts() ? sent_at(record->host, cycle_of(record->time, cut_cycle) - 1) : NULL;
-    int write = record->op != (int)EDG_OP_RD;
-    if (at >= state->command_count || state->commands[at].pool != record->line ||
-        state->commands[at].write != write || (write && request && state->commands[at].uid != request->uid))
-      mismatches++;
+    if (at >= state->command_count || command_differs(&state->commands[at], &list[i])) mismatches++;
     at++;
   }
   return mismatches;
@@ -788,7 +932,10 @@ static void channel_check(int channel, const record_t *records, size_t count, in
 {
   trace_channel_t *state = &trace_channels[channel];
   int best_effort = (capture.ctrl & (int)EDG_TRACE_CTRL_BEST_EFFORT_MASK) != 0;
-  size_t post_cut = post_cut_count(channel, cut_cycle, now);
+  size_t listed, eviction_commands;
+  expected_t *list = expected_build(channel, records, count, cut_cycle, &listed, &eviction_commands, now);
+  size_t next_listed = 0;
+  size_t post_cut = post_cut_count(channel, cut_cycle, eviction_commands, now);
   size_t first = state->command_count >= post_cut ? state->command_count - post_cut : 0;
   size_t at = first;
   int64_t next_seq = -1;
@@ -802,14 +949,14 @@ static void channel_check(int channel, const record_t *records, size_t count, in
                state->command_count, post_cut);
 
   /* a log shifted against memory by a few commands is reported once, then read at its own offset */
-  if (order_walk(channel, records, count, cut_cycle, first) != 0)
+  if (order_walk(channel, list, listed, first) != 0)
     for (long shift = 1; shift <= 8; shift++) {
       long signs[2] = {shift, -shift};
       int found = 0;
       for (int k = 0; k < 2 && !found; k++) {
         long moved = (long)first + signs[k];
         if (moved < 0 || (size_t)moved >= state->command_count) continue;
-        if (order_walk(channel, records, count, cut_cycle, (size_t)moved) == 0) {
+        if (order_walk(channel, list, listed, (size_t)moved) == 0) {
           check_fail(now, "channel %d: the records match memory from command %ld, %ld from where the post-cut requests put the first logged one",
                      channel, moved, signs[k]);
           first = (size_t)moved;
@@ -828,6 +975,7 @@ static void channel_check(int channel, const record_t *records, size_t count, in
       stop_index = i;
       break;
     }
+    while (next_listed < listed && list[next_listed].record < i) next_listed++;
     if (record->type == (int)EDG_RECORD_GAP) {
       gaps++;
       if (!best_effort) {
@@ -874,11 +1022,24 @@ static void channel_check(int channel, const record_t *records, size_t count, in
     commits++;
     if (record->time < records[0].time) state->result[RESULT_WRAPPED]++;
     int64_t arrival = cycle_of(record->time, cut_cycle);
-    sent_t *request = record->host < model_hosts() ? sent_at(record->host, arrival - 1) : NULL;
-    if (record->cause != 0) {
+    int eviction = record->op == (int)EDG_RECORD_OP_EVICT;
+    sent_t *request = record_request(record, cut_cycle);
+    if (eviction) {
+      if (record->host || record->tag || record->cause > (int)EDG_RECORD_POISON_EVICTION)
+        check_fail(now, "channel %d record %zu: eviction record with host %d tag %d kind %d", channel, i,
+                   record->host, record->tag, record->cause);
+      else if (record->cause == (int)EDG_RECORD_POISON_EVICTION && (first_down < 0 || first_down > arrival))
+        check_fail(now, "channel %d record %zu: a poison eviction picked in cycle %lld, and no host had gone fatal",
+                   channel, i, (long long)arrival);
+      if (arrival < cut_cycle || arrival > now)
+        check_fail(now, "channel %d record %zu: eviction picked in cycle %lld, outside the capture", channel, i,
+                   (long long)arrival);
+    } else if (record->cause != 0) {
       check_fail(now, "channel %d record %zu: commit record with reserved field %d", channel, i, record->cause);
     }
-    if (!request || request->tag != record->tag) {
+    if (eviction)
+      ;
+    else if (!request || request->tag != record->tag) {
       check_fail(now, "channel %d record %zu names host %d tag %d arriving in cycle %lld, which no request matches",
                  channel, i, record->host, record->tag, (long long)arrival);
     } else {
@@ -895,26 +1056,33 @@ static void channel_check(int channel, const record_t *records, size_t count, in
                    (long long)arrival);
       }
     }
-    if (at >= state->command_count) {
-      check_fail(now, "channel %d record %zu: no host command at memory is left for it (index %zu)", channel, i,
-                 at);
-    } else {
-      const axi_command_t *command = &state->commands[at];
-      int write = record->op != (int)EDG_OP_RD;
-      if (command->pool != record->line || command->write != write ||
-          (write && request && command->uid != request->uid)) {
-        if (order_errors++ >= 2) check_errors++;
-        else check_fail(now, "channel %d record %zu (opcode %d line 0x%llx) differs from memory command %zu, %s of 0x%llx in cycle %lld",
-                   channel, i, record->op, (unsigned long long)record->line, at, command->write ? "AW" : "AR",
-                   (unsigned long long)command->pool, (long long)command->cycle);
+
+    /* the commands that the record gives, against memory; a record without any takes the last command's cycle */
+    int64_t issued = at > first && at - 1 < state->command_count ? state->commands[at - 1].cycle : cut_cycle;
+    for (; next_listed < listed && list[next_listed].record == i; next_listed++) {
+      const expected_t *want = &list[next_listed];
+      if (at >= state->command_count) {
+        check_fail(now, "channel %d record %zu: no host command at memory is left for it (index %zu)", channel, i,
+                   at);
+        at++;
+        continue;
       }
-      logged_cycles[commits - 1] = command->cycle;
+      const axi_command_t *command = &state->commands[at];
+      if (command_differs(command, want)) {
+        if (order_errors++ >= 2) check_errors++;
+        else check_fail(now, "channel %d record %zu (opcode %d line 0x%llx) differs from memory command %zu, %s of 0x%llx in cycle %lld, where %s of 0x%llx%s was expected",
+                   channel, i, record->op, (unsigned long long)record->line, at, command->write ? "AW" : "AR",
+                   (unsigned long long)command->pool, (long long)command->cycle, want->write ? "AW" : "AR",
+                   (unsigned long long)want->pool, want->write && want->uid == 0 ? " (write-back)" : "");
+      }
+      issued = command->cycle;
+      at++;
     }
+    logged_cycles[commits - 1] = issued;
     if (capture.record_limit != 0 && commits == (int64_t)capture.record_limit) {
       stop->limit_arrival = arrival;
       stop->limit_issue = logged_cycles[commits - 1];
     }
-    at++;
   }
 
   if (order_errors > 2)
@@ -926,6 +1094,7 @@ static void channel_check(int channel, const record_t *records, size_t count, in
   if (stop_index >= count) {
     check_fail(now, "channel %d: no stop record among %zu records", channel, count);
     free(logged_cycles);
+    free(list);
     return;
   }
   const record_t *stop_record = &records[stop_index];
@@ -967,7 +1136,7 @@ static void channel_check(int channel, const record_t *records, size_t count, in
   if (at > state->command_count)
     check_fail(now, "channel %d: the records account for %zu commands, memory saw %zu from the first logged", channel,
                at - first, state->command_count - first);
-  post_cut_check(channel, cut_cycle, first, now);
+  post_cut_check(channel, cut_cycle, first, list, listed, now);
 
   /* counters */
   if (!state->counters_read) check_fail(now, "channel %d: trace counters not read before the check", channel);
@@ -988,6 +1157,7 @@ static void channel_check(int channel, const record_t *records, size_t count, in
   state->result[RESULT_LINES] = (int64_t)state->spill_count;
   state->result[RESULT_RING_MOST] = ring_most(channel, logged_cycles, (size_t)commits);
   free(logged_cycles);
+  free(list);
 }
 
 /* The whole capture, once TRACE_STATUS.stopped was seen and every host is idle. Returns the errors found. */

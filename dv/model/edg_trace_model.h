@@ -23,7 +23,8 @@ int model_fault_fails_read(int channel, uint64_t channel_line);
 
 /* capture model, told of every request and memory command */
 void trace_note_request(int host, int tag, int op, uint64_t pool, int channel, int status, int ambiguous,
-                        uint64_t uid, int64_t cycle);
+                        int coherent, uint64_t uid, int64_t cycle);
+void trace_note_host_down(int host, int64_t cycle);
 long trace_note_host_command(int channel, uint64_t pool, int write, int64_t cycle);
 void trace_note_host_data(int channel, long index, uint64_t uid);
 void trace_note_log_write(int channel, uint64_t channel_line, int64_t cycle);

@@ -29,6 +29,9 @@ package edg_coherent_tests_pkg;
   );
   import "DPI-C" function longint edg_model_poison_writes(input int channel);
   import "DPI-C" function void edg_model_coherent_hold(input int on);
+  import "DPI-C" function void edg_model_coherent_derive(input int on);
+  import "DPI-C" function int edg_model_coherent_derive_check(input longint cycle);
+  import "DPI-C" function int edg_model_coherent_derive_most();
   import "DPI-C" function int edg_model_coherent_release(
     input int first_host,
     input int either_order
@@ -53,6 +56,7 @@ package edg_coherent_tests_pkg;
     int     host_first;
     int     host_second;
     bit     ordered;
+    bit     derived;
     longint touched_lines[$];
 
     function new(edg_env env);
@@ -61,6 +65,7 @@ package edg_coherent_tests_pkg;
 
     virtual task run(string name);
       case (name)
+        "coherent_smoke":          smoke();
         "coherent_two_hosts":      two_hosts();
         "coherent_uncached":       uncached();
         "coherent_writeback_race": writeback_race();
@@ -317,7 +322,7 @@ package edg_coherent_tests_pkg;
           tb_error(
               $sformatf(
               "%s: line 0x%09x has %0d owners among holders 0x%02x", what, line, owners, holders));
-        if (!ordered) continue;
+        if (!ordered && !derived) continue;
         expected = edg_model_filter_holders(env.pool_line(host_first, line));
         if (expected != holders)
           tb_error($sformatf(
@@ -351,6 +356,74 @@ package edg_coherent_tests_pkg;
                  edg_model_expected_snoops()
                  ));
       env.finish(name);
+    endtask
+
+    // every coherent opcode, both snoops and both answers on one line of each channel
+    task smoke();
+      string what;
+      coherent_bring_up(1'b1);
+      edg_mem_config(16, 0, 0, 0);
+      what = "coherent_smoke";
+      for (int c = 0; c < env.channels; c++) begin
+        longint         line;
+        int             earlier;
+        bit     [511:0] stored;
+        line = shared_line(c);
+
+        // shared by both hosts, then an upgrade that invalidates the other holder
+        step(host_first, OP_RDS, line, {what, ", first RDS"});
+        step(host_second, OP_RDS, line, {what, ", second RDS"});
+        expect_no_snoop(host_first, line, 0, what);
+        expect_no_snoop(host_second, line, 0, what);
+        step(host_first, OP_RDO, line, {what, ", upgrade"});
+        expect_snoop(host_second, line, RSP_SNP_INV, 0, {what, ", upgrade"});
+        expect_state(host_first, line, LINE_OWNER, what);
+        expect_state(host_second, line, LINE_NONE, what);
+
+        // a read of the owner's stored line, answered with data
+        env.agent[host_first].silent_store(line);
+        stored = env.agent[host_first].cache_get(line).data;
+        earlier = snoops_for(host_first, line);
+        step(host_second, OP_RDS, line, {what, ", read of the owned line"});
+        expect_snoop(host_first, line, RSP_SNP_DATA, earlier, {what, ", read of the owned line"});
+        env.expect_data(host_second, stored, {what, ", read of the owned line"});
+        expect_state(host_first, line, LINE_HOLDER, what);
+        expect_state(host_second, line, LINE_HOLDER, what);
+
+        // ownership taken from a holder, then from the owner with its store
+        earlier = snoops_for(host_first, line);
+        step(host_second, OP_RDO, line, {what, ", RDO of a shared line"});
+        expect_snoop(host_first, line, RSP_SNP_INV, earlier, {what, ", RDO of a shared line"});
+        env.agent[host_second].silent_store(line);
+        stored = env.agent[host_second].cache_get(line).data;
+        earlier = snoops_for(host_second, line);
+        step(host_first, OP_RDO, line, {what, ", RDO of an owned line"});
+        expect_snoop(host_second, line, RSP_SNP_INV, earlier, {what, ", RDO of an owned line"});
+        env.expect_data(host_first, stored, {what, ", RDO of an owned line"});
+        expect_state(host_first, line, LINE_OWNER, what);
+        expect_state(host_second, line, LINE_NONE, what);
+
+        // the owner writes back, the line is read from memory, then dropped by EVC
+        env.agent[host_first].silent_store(line);
+        stored = env.agent[host_first].cache_get(line).data;
+        step(host_first, OP_WB, line, {what, ", write-back"});
+        expect_state(host_first, line, LINE_NONE, what);
+        step(host_second, 0, line, {what, ", read after the write-back"});
+        env.expect_data(host_second, stored, {what, ", read after the write-back"});
+        step(host_second, OP_RDS, line, {what, ", RDS after the write-back"});
+        env.expect_data(host_second, stored, {what, ", RDS after the write-back"});
+        step(host_second, OP_EVC, line, {what, ", EVC"});
+        expect_state(host_second, line, LINE_NONE, what);
+      end
+      for (int h = 0; h < 2; h++) begin
+        int host;
+        host = h == 0 ? host_first : host_second;
+        if (env.agent[host].answers_sent == 0 || env.agent[host].data_answers == 0 ||
+            env.agent[host].data_answers == env.agent[host].answers_sent)
+          tb_error($sformatf("%s: host %0d sent %0d answers, %0d with data, not both kinds", what, host,
+                             env.agent[host].answers_sent, env.agent[host].data_answers));
+      end
+      end_coherent(what);
     endtask
 
     // two hosts share a line, then pass its ownership back and forth with a store each time
@@ -985,10 +1058,13 @@ package edg_coherent_tests_pkg;
       end_coherent(what);
     endtask
 
-    // every host on a few coherent lines per channel, with plain traffic beside them
+    // every host on a few coherent lines per channel, with plain traffic beside them; the commit
+    // order of each line is derived from the ports at the end and checked with every snoop
     task random_mix();
       string what;
+      int    lines;
       coherent_bring_up(1'b0, 1'b1);
+      edg_model_coherent_derive(1);
       what = "coherent_random";
       for (int c = 0; c < env.channels; c++) for (int i = 0; i < 4; i++) void'(shared_line(c));
       for (int h = 0; h < env.hosts; h++) begin
@@ -1016,6 +1092,24 @@ package edg_coherent_tests_pkg;
             env.agent[h].snoops_taken,
             env.agent[h].cache_errors
         );
+
+      env.drain();
+      env.cycles(400);
+      lines = edg_model_coherent_derive_check(cycle_now);
+      if (lines < 0) tb_error($sformatf("%s: no commit order explains the ports on %0d lines", what, -lines));
+      else if (lines == 0 || lines > touched_lines.size())
+        tb_error($sformatf("%s: the commit order was derived for %0d lines, the hosts used %0d", what, lines,
+                           touched_lines.size()));
+      else derived = 1'b1;
+      $display("%s: commit order derived on %0d lines, at most %0d commits on one line", what, lines,
+               edg_model_coherent_derive_most());
+
+      // no set holds more lines than it has ways, so no victim is made
+      for (int c = 0; c < env.channels; c++) begin
+        int victims;
+        filter_counter(c, "EDG_FREG_VICTIMS", victims);
+        if (victims != 0) tb_error($sformatf("%s: channel %0d made %0d victims", what, c, victims));
+      end
       end_coherent(what);
     endtask
 
@@ -1451,6 +1545,7 @@ package edg_coherent_tests_pkg;
       axi_logging = 1'b0;
       trace_stop();
       trace_wait_stopped(60000, what);
+      trace_verify(1'b1, rh("EDG_STOP_COMMAND"), what);
 
       // the log holds every commit, eviction commits included
       total = 0;
