@@ -43,7 +43,7 @@ Commit sequence number                         24 bits
 
 The write-data slots equal the write share, so every write credit is backed by a slot in each channel. The shares are 16 rather than 8 because a host that spreads random addresses over four channels keeps only a few requests queued per channel under the credit rule, and with shares of 8 its channel queues often ran empty, so it lost deficit round-robin turns and missed its weighted share by up to 4%. A staging credit takes four cycles to return, so each (channel, host) pair has four staging entries, which lets it move one response per cycle. Two entries would cap a pair at half a response per cycle.
 
-The formal build exists for proofs. FILTER_SETS and FILTER_WAYS are powers of two, and a channel's filter holds FILTER_SETS x FILTER_WAYS lines, 8192 in the large build, 1024 in the small build and 4 in the formal build. The channel selection width is k = log2(NUM_CHANNELS), so k is 2 in the large build, 0 in the small build and 1 in the formal build.
+The formal build exists for proofs. FILTER_SETS and FILTER_WAYS are powers of two of at least 2, and a channel's filter holds FILTER_SETS x FILTER_WAYS lines, 8192 in the large build, 1024 in the small build and 4 in the formal build. The channel selection width is k = log2(NUM_CHANNELS), so k is 2 in the large build, 0 in the small build and 1 in the formal build.
 
 Ports
 =====

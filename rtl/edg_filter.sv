@@ -43,6 +43,12 @@ module edg_filter
   localparam int unsigned DELTA_W = $clog2(FILTER_WAYS + 1) + 1;
   localparam int unsigned EVICTION_REQUESTER = NUM_HOSTS + 1;
 
+  // one set or one way would leave a one-bit index with nothing to select
+  if (FILTER_SETS < 2 || (FILTER_SETS & (FILTER_SETS - 1)) != 0 ||
+      FILTER_WAYS < 2 || (FILTER_WAYS & (FILTER_WAYS - 1)) != 0) begin : g_bad_size
+    $error("edg_filter: FILTER_SETS and FILTER_WAYS must be powers of two from 2");
+  end
+
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [NUM_HOSTS-1:0] hosts_t;
   typedef logic [SLOT_W-1:0] slot_t;

@@ -5,6 +5,7 @@ module edg_filter_sva
     parameter  int unsigned FILTER_WAYS = 8,
     parameter  int unsigned WORD_W      = 8,
     parameter  int unsigned WAY_TAG_W   = 24,
+    parameter  int unsigned SET_W       = 1,
     localparam int unsigned SLOT_COUNT  = NUM_HOSTS * VICTIM_SLOTS,
     localparam int unsigned SLOT_W      = (SLOT_COUNT > 1) ? $clog2(SLOT_COUNT) : 1,
     localparam int unsigned WAY_W       = (FILTER_WAYS > 1) ? $clog2(FILTER_WAYS) : 1,
@@ -43,7 +44,11 @@ module edg_filter_sva
     input logic                             release_f3,
     input logic          [      SLOT_W-1:0] release_slot_f3,
     input logic          [  SLOT_COUNT-1:0] completed,
-    input complete_t                        evicted
+    input complete_t                        evicted,
+    input logic          [       SET_W-1:0] set_f3_q,
+    input logic [WAY_TAG_W+SET_W-1:0] slot_line   [SLOT_COUNT],
+    input logic [      NUM_HOSTS-1:0] slot_holders[SLOT_COUNT],
+    input logic [     SLOT_COUNT-1:0] slot_owned
 );
 
   // slot states of the victim buffer
@@ -71,6 +76,13 @@ module edg_filter_sva
   logic                    commit_f3_q;
   logic [   HOST_ID_W-1:0] host_f2_q;
   logic [   HOST_ID_W-1:0] host_f3_q;
+  logic                    way_twice;
+  logic                    victim_shared_owner;
+  logic                    victim_twice;
+  logic                    written_q;
+  logic [       SET_W-1:0] written_set_q;
+  logic [      WORD_W-1:0] written_word_q;
+  logic                    way_and_victim;
 
   assign lookup_f1 = commit_f1 || eviction_f1;
 
@@ -83,6 +95,62 @@ module edg_filter_sva
       owned   = word_f3_q[WAY_W+w*WAY_BITS];
       holders = word_f3_q[WAY_W+w*WAY_BITS+1+:NUM_HOSTS];
       if (owned && !$onehot(holders)) way_broken = 1'b1;
+    end
+  end
+
+  // a written set holds a line in one way at most
+  always_comb begin
+    way_twice = 1'b0;
+    for (int unsigned w = 0; w < FILTER_WAYS; w++) begin
+      for (int unsigned x = w + 1; x < FILTER_WAYS; x++) begin
+        if (word_f3_q[WAY_W+w*WAY_BITS+1+:NUM_HOSTS] != '0 &&
+            word_f3_q[WAY_W+x*WAY_BITS+1+:NUM_HOSTS] != '0 &&
+            word_f3_q[WAY_W+w*WAY_BITS+1+NUM_HOSTS+:WAY_TAG_W] ==
+            word_f3_q[WAY_W+x*WAY_BITS+1+NUM_HOSTS+:WAY_TAG_W]) begin
+          way_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  // victims have one owner at most and each line once
+  always_comb begin
+    victim_shared_owner = 1'b0;
+    victim_twice        = 1'b0;
+    for (int unsigned s = 0; s < SLOT_COUNT; s++) begin
+      if (slot_state[s] == VICTIM && slot_owned[s] && !$onehot(slot_holders[s])) begin
+        victim_shared_owner = 1'b1;
+      end
+      for (int unsigned x = s + 1; x < SLOT_COUNT; x++) begin
+        if (slot_state[s] == VICTIM && slot_state[x] == VICTIM && slot_line[s] == slot_line[x]) begin
+          victim_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The set written in the previous cycle is what the RAM now holds for it, and the buffer has
+  // taken that write's victim, so neither may hold the other's line.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) written_q <= 1'b0;
+    else written_q <= write_f3_q;
+  end
+
+  always_ff @(posedge clk) begin
+    written_set_q  <= set_f3_q;
+    written_word_q <= word_f3_q;
+  end
+
+  always_comb begin
+    way_and_victim = 1'b0;
+    for (int unsigned w = 0; w < FILTER_WAYS; w++) begin
+      for (int unsigned s = 0; s < SLOT_COUNT; s++) begin
+        if (written_word_q[WAY_W+w*WAY_BITS+1+:NUM_HOSTS] != '0 && slot_state[s] == VICTIM &&
+            slot_line[s] == {written_word_q[WAY_W+w*WAY_BITS+1+NUM_HOSTS+:WAY_TAG_W],
+                             written_set_q}) begin
+          way_and_victim = 1'b1;
+        end
+      end
     end
   end
 
@@ -144,6 +212,14 @@ module edg_filter_sva
   assert property (plan.valid && commit_f3_q |-> plan.snoop[host_f3_q] == SNOOP_NONE);
   a_way_written :
   assert property (write_f3_q |-> !way_broken);
+  a_way_written_once :
+  assert property (write_f3_q |-> !way_twice);
+  a_victim_one_owner :
+  assert property (!victim_shared_owner);
+  a_victim_once :
+  assert property (!victim_twice);
+  a_way_not_victim :
+  assert property (written_q |-> !way_and_victim);
   a_line_in_one_place :
   assert property (commit_f2 |-> !(way_found_f2 && slot_found_f2));
   a_eviction_finds_victim :
@@ -196,7 +272,8 @@ bind edg_filter edg_filter_sva #(
     .NUM_HOSTS  (NUM_HOSTS),
     .FILTER_WAYS(FILTER_WAYS),
     .WORD_W     ($bits(word_f3_q)),
-    .WAY_TAG_W  (WAY_TAG_W)
+    .WAY_TAG_W  (WAY_TAG_W),
+    .SET_W      (SET_W)
 ) u_filter_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -231,5 +308,9 @@ bind edg_filter edg_filter_sva #(
     .release_f3     (release_f3_q),
     .release_slot_f3(release_slot_f3_q),
     .completed      (u_victims.completed),
-    .evicted        (tracker_filter_evicted_i)
+    .evicted        (tracker_filter_evicted_i),
+    .set_f3_q       (set_f3_q),
+    .slot_line      (u_victims.slot_line_q),
+    .slot_holders   (slot_holders),
+    .slot_owned     (slot_owned)
 );

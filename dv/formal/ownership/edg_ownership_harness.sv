@@ -1,0 +1,308 @@
+module edg_ownership_harness
+  import edg_pkg::*;
+#(
+    parameter  int unsigned NUM_HOSTS    = 2,
+    parameter  int unsigned NUM_CHANNELS = 2,
+    parameter  int unsigned FILTER_SETS  = 2,
+    parameter  int unsigned FILTER_WAYS  = 2,
+    parameter  bit          SMALL_LINES  = 1'b0,
+    localparam int unsigned CHANNEL_BITS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 0,
+    localparam int unsigned LINE_W       = POOL_LINE_W - CHANNEL_BITS
+) (
+    input logic clk,
+
+    // registered grant of the arbiter
+    input grant_t grant,
+
+    input logic           [NUM_HOSTS-1:0] fatal,
+    input walk_start_t                    walk_start,
+    input logic                           replay_active,
+    input complete_t                      evicted,
+    input reverse_write_t                 reverse,
+
+    // the watched line, any value held from reset on
+    input logic [LINE_W-1:0] watched_line
+);
+
+  localparam int unsigned SET_W = (FILTER_SETS > 1) ? $clog2(FILTER_SETS) : 1;
+  localparam int unsigned WAY_W = (FILTER_WAYS > 1) ? $clog2(FILTER_WAYS) : 1;
+  localparam int unsigned WAY_TAG_W = LINE_W - SET_W;
+  localparam int unsigned WAY_BITS = WAY_TAG_W + NUM_HOSTS + 1;
+  localparam int unsigned SLOT_COUNT = NUM_HOSTS * VICTIM_SLOTS;
+  localparam logic [1:0] SLOT_VICTIM = 2'd2;
+  localparam logic [REQUESTER_ID_W-1:0] EVICTION_REQUESTER = REQUESTER_ID_W'(NUM_HOSTS + 1);
+
+  function automatic logic one_hot(logic [SLOT_COUNT-1:0] bits);
+    return bits != '0 && (bits & (bits - 1'b1)) == '0;
+  endfunction
+
+  // reset in the first cycle
+  logic out_of_reset_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) out_of_reset_q <= 1'b1;
+
+  assign rst_n = out_of_reset_q;
+
+  logic [NUM_HOSTS-1:0][VICTIM_COUNT_W-1:0] slots;
+  victim_offer_t                            offer;
+  walk_slot_t                               walk;
+  filter_plan_t                             plan;
+  walk_done_t                               walk_done;
+
+  // verilator lint_off PINCONNECTEMPTY
+  edg_filter #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CHANNEL     (0),
+      .TRACKERS    (4),
+      .FILTER_SETS (FILTER_SETS),
+      .FILTER_WAYS (FILTER_WAYS)
+  ) u_filter (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .arbiter_filter_grant_i  (grant),
+      .ingress_filter_fatal_i  (fatal),
+      .walk_filter_start_i     (walk_start),
+      .replay_filter_active_i  (replay_active),
+      .tracker_filter_evicted_i(evicted),
+      .extent_filter_reverse_i (reverse),
+      .filter_arbiter_slots_o  (slots),
+      .filter_arbiter_evict_o  (offer),
+      .filter_arbiter_walk_o   (walk),
+      .filter_tracker_plan_o   (plan),
+      .filter_walk_done_o      (walk_done),
+      .filter_walk_status_o    (),
+      .filter_regs_event_o     ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // interface assumptions
+
+  logic step_asked_q;
+  logic host_grant;
+  logic eviction_grant;
+
+  always_ff @(posedge clk) step_asked_q <= rst_n && walk.step;
+
+  assign host_grant = grant.valid && grant.requester < REQUESTER_ID_W'(NUM_HOSTS);
+  assign eviction_grant = grant.valid && grant.requester == EVICTION_REQUESTER;
+
+  always_comb begin
+    if (!rst_n) begin
+      assume (!grant.valid);
+      assume (!evicted.valid);
+    end else begin
+      // nothing is granted while the sets are cleared after reset
+      if (u_filter.clearing_q) assume (!grant.valid);
+      // the requester is a host, the log or the eviction requester
+      if (grant.valid) assume (grant.requester <= EVICTION_REQUESTER);
+      // a host commits requests only, from RD to EVC
+      if (host_grant) assume (grant.header.opcode <= OP_EVC);
+      // no lookup is granted for the cycle that a walk step has asked for
+      if (step_asked_q) assume (!grant.valid);
+      // a coherent RDS or RDO is picked only while its host has a slot that no earlier pick took
+      if (host_grant && grant.header.coherent && opcode_caches(grant.header.opcode)) begin
+        assume (u_filter.reserve_ok_f1);
+      end
+      // an eviction commits the oldest victim that the buffer offers
+      if (eviction_grant) begin
+        assume (grant.header.opcode == OP_EVICT);
+        assume (offer.valid && grant.header.line == offer.line);
+      end
+      // a completion names exactly one eviction in flight
+      if (evicted.valid) assume (one_hot(u_filter.u_victims.completed));
+    end
+  end
+
+  // walks started and not yet reported done, by source
+  logic                 release_walk_q;
+  logic [NUM_HOSTS-1:0] fatal_walk_q;
+  logic                 capture_walk_q;
+  logic                 replay_walk_q;
+  logic [NUM_HOSTS-1:0] fatal_done;
+
+  assign fatal_done = (walk_done.valid && walk_done.reason == WALK_FATAL) ?
+      NUM_HOSTS'(1) << walk_done.host : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_walk_q <= 1'b0;
+      fatal_walk_q   <= '0;
+      capture_walk_q <= 1'b0;
+      replay_walk_q  <= 1'b0;
+    end else begin
+      if (walk_done.valid && walk_done.reason == WALK_RELEASE) release_walk_q <= 1'b0;
+      if (walk_done.valid && walk_done.reason == WALK_CAPTURE) capture_walk_q <= 1'b0;
+      if (walk_done.valid && walk_done.reason == WALK_REPLAY) replay_walk_q <= 1'b0;
+      if (walk_start.coherent_release) release_walk_q <= 1'b1;
+      if (walk_start.capture) capture_walk_q <= 1'b1;
+      if (walk_start.replay) replay_walk_q <= 1'b1;
+      fatal_walk_q <= (fatal_walk_q & ~fatal_done) | walk_start.fatal[NUM_HOSTS-1:0];
+    end
+  end
+
+  // a source starts a walk only once its last one is done, and hosts beyond the build start none
+  always_comb begin
+    if (!rst_n) begin
+      assume (walk_start == '0);
+    end else begin
+      assume (!(walk_start.coherent_release && release_walk_q));
+      assume (!(walk_start.capture && capture_walk_q));
+      assume (!(walk_start.replay && replay_walk_q));
+      assume ((walk_start.fatal[NUM_HOSTS-1:0] & fatal_walk_q) == '0);
+      assume (walk_start.fatal[MAX_HOSTS-1:NUM_HOSTS] == '0);
+    end
+  end
+
+  // The searches draw lines from 16 values, four tags per set in each of two extents, which
+  // is more lines than a set and the buffer hold together and keeps the search depth cheap.
+  localparam logic [POOL_LINE_W-1:0] SMALL_MASK = POOL_LINE_W'(7) |
+      (POOL_LINE_W'(1) << (EXTENT_OFFSET_W - CHANNEL_BITS));
+
+  always_comb begin
+    if (SMALL_LINES) begin
+      assume ((POOL_LINE_W'(watched_line) & ~SMALL_MASK) == '0);
+      if (grant.valid) assume ((grant.header.line & ~SMALL_MASK) == '0);
+    end
+  end
+
+  // the watched line is one value from reset on
+  logic [LINE_W-1:0] watched_line_q;
+
+  always_ff @(posedge clk) watched_line_q <= watched_line;
+
+  always_comb begin
+    if (rst_n) assume (watched_line == watched_line_q);
+  end
+
+  // contents of the set RAM and the victim buffer
+
+  logic [FILTER_SETS-1:0][FILTER_WAYS-1:0][WAY_TAG_W-1:0] way_tag;
+  logic [FILTER_SETS-1:0][FILTER_WAYS-1:0][NUM_HOSTS-1:0] way_holders;
+  logic [FILTER_SETS-1:0][FILTER_WAYS-1:0]                way_owned;
+  logic [ SLOT_COUNT-1:0]                                 slot_victim;
+  logic [ SLOT_COUNT-1:0][    LINE_W-1:0]                 slot_line;
+  logic [ SLOT_COUNT-1:0][ NUM_HOSTS-1:0]                 slot_holders;
+  logic [ SLOT_COUNT-1:0]                                 slot_owned;
+
+  always_comb begin
+    for (int unsigned s = 0; s < FILTER_SETS; s++) begin
+      for (int unsigned w = 0; w < FILTER_WAYS; w++) begin
+        way_owned[s][w]   = u_filter.u_sets.g_flops.storage_q[s][WAY_W+w*WAY_BITS];
+        way_holders[s][w] = u_filter.u_sets.g_flops.storage_q[s][WAY_W+w*WAY_BITS+1+:NUM_HOSTS];
+        way_tag[s][w] = u_filter.u_sets.g_flops.storage_q[s][WAY_W+w*WAY_BITS+1+NUM_HOSTS+:WAY_TAG_W];
+      end
+    end
+    for (int unsigned v = 0; v < SLOT_COUNT; v++) begin
+      slot_victim[v]  = u_filter.u_victims.state_q[v] == SLOT_VICTIM;
+      slot_line[v]    = u_filter.u_victims.slot_line_q[v];
+      slot_holders[v] = u_filter.u_victims.slot_holders_q[v];
+      slot_owned[v]   = u_filter.u_victims.slot_owned_q[v];
+    end
+  end
+
+  // a set is checked once the clear after reset has passed it
+  logic [FILTER_SETS-1:0] set_ready;
+
+  always_comb begin
+    for (int unsigned s = 0; s < FILTER_SETS; s++) begin
+      set_ready[s] = !u_filter.clearing_q || (s < int'(u_filter.clear_set_q));
+    end
+  end
+
+  // every owned line has one holder, and a line is in one place at most
+  logic way_shared_owner;
+  logic way_twice;
+  logic way_and_victim;
+  logic victim_shared_owner;
+  logic victim_twice;
+
+  always_comb begin
+    way_shared_owner    = 1'b0;
+    way_twice           = 1'b0;
+    way_and_victim      = 1'b0;
+    victim_shared_owner = 1'b0;
+    victim_twice        = 1'b0;
+    for (int unsigned s = 0; s < FILTER_SETS; s++) begin
+      for (int unsigned w = 0; w < FILTER_WAYS; w++) begin
+        if (set_ready[s] && way_holders[s][w] != '0) begin
+          if (way_owned[s][w] && !one_hot(way_holders[s][w])) way_shared_owner = 1'b1;
+          for (int unsigned x = w + 1; x < FILTER_WAYS; x++) begin
+            if (way_holders[s][x] != '0 && way_tag[s][w] == way_tag[s][x]) way_twice = 1'b1;
+          end
+          for (int unsigned v = 0; v < SLOT_COUNT; v++) begin
+            if (slot_victim[v] && slot_line[v] == {way_tag[s][w], SET_W'(s)}) begin
+              way_and_victim = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    for (int unsigned v = 0; v < SLOT_COUNT; v++) begin
+      if (slot_victim[v] && slot_owned[v] && !one_hot(slot_holders[v])) begin
+        victim_shared_owner = 1'b1;
+      end
+      for (int unsigned x = v + 1; x < SLOT_COUNT; x++) begin
+        if (slot_victim[v] && slot_victim[x] && slot_line[v] == slot_line[x]) victim_twice = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_way_one_owner : assert (!way_shared_owner);
+      a_way_unique : assert (!way_twice);
+      a_way_not_victim : assert (!way_and_victim);
+      a_victim_one_owner : assert (!victim_shared_owner);
+      a_victim_unique : assert (!victim_twice);
+    end
+  end
+
+  // set word and victim entry as F2 sees them after forwarding
+  logic [FILTER_WAYS-1:0][WAY_TAG_W-1:0] tag_f2;
+  logic [FILTER_WAYS-1:0][NUM_HOSTS-1:0] holders_f2;
+  logic [FILTER_WAYS-1:0]                owned_f2;
+
+  always_comb begin
+    for (int unsigned w = 0; w < FILTER_WAYS; w++) begin
+      tag_f2[w]     = u_filter.word_f2.ways[w].tag;
+      holders_f2[w] = u_filter.word_f2.ways[w].holders;
+      owned_f2[w]   = u_filter.word_f2.ways[w].owned;
+    end
+  end
+
+  edg_ownership_watch #(
+      .NUM_HOSTS  (NUM_HOSTS),
+      .LINE_W     (LINE_W),
+      .FILTER_SETS(FILTER_SETS),
+      .FILTER_WAYS(FILTER_WAYS)
+  ) u_watch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .watched_line      (watched_line),
+      .grant             (grant),
+      .fatal             (fatal),
+      .step_f1           (u_filter.step_f1),
+      .step_slot_f1      (u_filter.step_slot_valid_q),
+      .walk_reason       (u_filter.walk_reason),
+      .walk_host         (u_filter.walk_host),
+      .walk_extent       (u_filter.walk_extent),
+      .walk_set          (u_filter.walk_set),
+      .tag_f2            (tag_f2),
+      .holders_f2        (holders_f2),
+      .owned_f2          (owned_f2),
+      .slot_found_f2     (u_filter.slot_found_f2),
+      .slot_holders_f2   (u_filter.slot_holders_f2),
+      .slot_owned_f2     (u_filter.slot_owned_f2),
+      .slot_lost_f2      (u_filter.slot_lost_f2),
+      .victim_f2         (u_filter.victim_f2),
+      .victim_line_f2    (u_filter.victim_line_f2),
+      .plan              (plan)
+  );
+
+  always_comb begin
+    if (rst_n) c_owned_victim : cover (u_filter.victim_f2 && u_filter.victim_owned_f2);
+  end
+
+endmodule
