@@ -11,6 +11,8 @@ import re
 import subprocess
 import sys
 
+from run_mutants import locate
+
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -95,11 +97,22 @@ def main():
 
     table = pathlib.Path(args.table)
     rows = table.read_text().splitlines() if table.exists() else []
-    taken = {tuple(row.split("\t")[1:3]) for row in rows if row and not row.startswith("#")}
+    taken = set()
+    for row in rows:
+        if row and not row.startswith("#"):
+            _, file, number, _, old, _, _ = row.split("\t")
+            taken.add((file, number))
+            # a row whose line has moved holds it at its current place as well
+            if pathlib.Path(file).exists():
+                index = locate(pathlib.Path(file).read_text().splitlines(), dict(line=int(number), old=old))
+                if index is not None:
+                    taken.add((file, str(index + 1)))
     next_id = 1 + max((int(row.split("\t")[0][1:]) for row in rows if row and not row.startswith("#")), default=0)
     added = []
     for unit, test, file_list in args.unit:
-        drawn = shuffled(candidates(file_list.split(",")), args.seed)
+        # lines of earlier rows are passed over, so that a later draw on the same file adds rows
+        drawn = [line for line in shuffled(candidates(file_list.split(",")), args.seed)
+                 if tuple(line.split("\t")[:2]) not in taken]
         control = [line for line in drawn if line.endswith("control")]
         data = [line for line in drawn if line.endswith("data")]
         picks = control[: (args.count + 1) // 2] + data[: args.count // 2]
