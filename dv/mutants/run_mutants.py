@@ -2,6 +2,7 @@
 """Applies each mutant of the table to a copy of the repository and runs its test there.
 
 A mutant is killed when its test fails; a run that does not build is reported as such, never as a kill.
+Each test also runs on the unchanged copy, and the run fails when one of those fails.
 """
 
 import argparse
@@ -105,6 +106,22 @@ def run_one(row, args):
     return row, "killed", output
 
 
+def run_baseline(index, test, args):
+    """The row's test on the copy as it is, which must pass for any kill to count."""
+    copy = pathlib.Path(args.work) / f"baseline{index}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(args.tree, copy)
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = copy / "baseline.log"
+    log.write_text("")
+    status, _, _ = execute(f"make -s {test} BUILD_DIR=build JOBS={args.jobs}", log, args.timeout,
+                           cwd=copy, env=environment)
+    verdict = "timed out" if status is None else "passed" if status == 0 else "failed"
+    return dict(id="base", file=str(copy), line=0, test=test), verdict, log.read_text(errors="replace")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.tsv")
@@ -127,12 +144,20 @@ def main():
     pathlib.Path(args.work).mkdir(parents=True, exist_ok=True)
     args.tree = snapshot(args.work)
     results = []
-    calls = [functools.partial(run_one, row, args) for row in rows]
+    baselines = []
+    # every test also runs once without a mutant, first in the queue, beside the rows
+    tests = list(dict.fromkeys(row["test"] for row in rows))
+    calls = [functools.partial(run_baseline, index, test, args) for index, test in enumerate(tests)]
+    calls += [functools.partial(run_one, row, args) for row in rows]
     try:
         for result in run_in_order(calls, JobSlots(args.jobs)):
             if isinstance(result, Exception):
                 raise result
             row, verdict, _ = result
+            if row["id"] == "base":
+                print(f"base {verdict:15s} {row['file']}  {row['test']}", flush=True)
+                baselines.append(verdict)
+                continue
             print(f"{row['id']}  {verdict:15s} {row['file']}:{row['line']}  {row['test']}", flush=True)
             results.append(verdict)
     except KeyboardInterrupt:
@@ -140,6 +165,10 @@ def main():
         return 130
     killed = results.count("killed")
     print(f"{killed} killed, {len(results) - killed} not killed, {len(accepted)} proved equivalent or waived")
+    failed = len(baselines) - baselines.count("passed")
+    if failed:
+        print(f"{failed} of {len(baselines)} tests fail without a mutant, so no kill counts")
+        return 1
     return 0 if killed == len(results) else 1
 
 
