@@ -14,3 +14,4 @@ rtl/checkers/edg_replay_sequencer_sva.sv
 rtl/checkers/edg_trace_control_sva.sv
 rtl/checkers/edg_trace_logger_sva.sv
 rtl/checkers/edg_replay_control_sva.sv
+rtl/checkers/edg_tracker_snoop_sva.sv

@@ -189,6 +189,8 @@ module edg_tracker
   logic [NUM_HOSTS-1:0] snoop_room;
   logic [HOST_LINE_W-1:0] move_line;
   wdata_read_t issue_wdata_read;
+  logic buffer_read;
+  logic [ENTRY_W-1:0] buffer_read_address;
 
   if (COHERENT) begin : g_snoop
     logic [EXTENT_INDEX_W-1:0] move_host_index;
@@ -216,8 +218,8 @@ module edg_tracker
         .sequencer_issue_owner_o     (command_owner),
         .sequencer_issue_slot_o      (command_slot),
         .issue_sequencer_ready_i     (issue_ready),
-        .move_sequencer_free_i       (move_free),
-        .move_sequencer_free_entry_i (move_free_entry),
+        .ready_sequencer_pick_i      (buffer_read),
+        .ready_sequencer_pick_entry_i(buffer_read_address),
         .sequencer_slot_read_o       (slot_read),
         .sequencer_ready_quiet_o     (ready_quiet),
         .sequencer_complete_quiet_o  (quiet),
@@ -386,8 +388,6 @@ module edg_tracker
   );
 
   // read-data buffer
-  logic buffer_read;
-  logic [ENTRY_W-1:0] buffer_read_address;
   rdata_t buffer_read_data;
 
   edg_ram_1r1w #(

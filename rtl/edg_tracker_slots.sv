@@ -20,11 +20,7 @@ module edg_tracker_slots
     // per entry: waiting for a slot, holding one, and which
     output logic [TRACKERS-1:0] slots_sequencer_wait_o,
     output logic [TRACKERS-1:0] slots_sequencer_held_o,
-    output logic [TRACKERS-1:0] slots_sequencer_index_o,
-
-    // slots given in this cycle
-    output logic [TRACKERS-1:0] slots_sequencer_grant_o,
-    output logic [TRACKERS-1:0] slots_sequencer_grant_index_o
+    output logic [TRACKERS-1:0] slots_sequencer_index_o
 );
 
   localparam int unsigned TICKET_W = TRACKER_COUNT_W;
@@ -45,10 +41,19 @@ module edg_tracker_slots
   logic [NUM_HOSTS-1:0] free;
   logic [NUM_HOSTS-1:0] pick;
   logic [NUM_HOSTS-1:0] granted;
+  logic [NUM_HOSTS-1:0] plan_granted;
   entry_vector_t [NUM_HOSTS-1:0] grant_hit;
   entry_vector_t release_hit;
+  logic plan_grant;
+  logic plan_index;
 
   assign release_hit = held_q & sequencer_slots_release_i;
+
+  // A plan whose ticket is the next to be served takes a free slot at once. The snoops read only
+  // the registered slots, so this keeps a commit without a wait from losing a cycle. No entry of
+  // the owner waits then, so no other grant of the owner falls in the same cycle.
+  assign plan_grant = plan_granted != '0;
+  assign plan_index = (plan_granted & pick) != '0;
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     localparam int unsigned HOST = h;
@@ -64,6 +69,9 @@ module edg_tracker_slots
     end
 
     assign granted[h] = grant_hit[h] != '0;
+    assign plan_granted[h] = sequencer_slots_plan_need_i && free[h] &&
+        (sequencer_slots_plan_owner_i == HOST_ID_W'(HOST)) &&
+        (ticket_next_q[h] == ticket_serve_q[h]);
 
     always_comb begin
       release_slot[h] = '0;
@@ -83,10 +91,10 @@ module edg_tracker_slots
         if (sequencer_slots_plan_need_i && sequencer_slots_plan_owner_i == HOST_ID_W'(HOST)) begin
           ticket_next_q[h] <= ticket_next_q[h] + 1'b1;
         end
-        if (granted[h]) ticket_serve_q[h] <= ticket_serve_q[h] + 1'b1;
-        if (granted[h] || release_slot[h] != '0) begin
+        if (granted[h] || plan_granted[h]) ticket_serve_q[h] <= ticket_serve_q[h] + 1'b1;
+        if (granted[h] || plan_granted[h] || release_slot[h] != '0) begin
           busy_q[h] <= (busy_q[h] & ~release_slot[h]) |
-              (granted[h] ? (OWNER_SLOTS'(1) << pick[h]) : '0);
+              (granted[h] || plan_granted[h] ? (OWNER_SLOTS'(1) << pick[h]) : '0);
         end
       end
     end
@@ -116,7 +124,13 @@ module edg_tracker_slots
           wait_q[e] <= 1'b0;
           held_q[e] <= 1'b0;
         end
-        if (sequencer_slots_plan_i[e]) wait_q[e] <= sequencer_slots_plan_need_i;
+        if (sequencer_slots_plan_i[e]) begin
+          wait_q[e] <= sequencer_slots_plan_need_i && !plan_grant;
+          if (plan_grant) begin
+            held_q[e]  <= 1'b1;
+            index_q[e] <= plan_index;
+          end
+        end
         if (grant_any[e]) begin
           wait_q[e]  <= 1'b0;
           held_q[e]  <= 1'b1;
@@ -136,7 +150,5 @@ module edg_tracker_slots
   assign slots_sequencer_wait_o = wait_q;
   assign slots_sequencer_held_o = held_q;
   assign slots_sequencer_index_o = index_q;
-  assign slots_sequencer_grant_o = grant_any;
-  assign slots_sequencer_grant_index_o = grant_index;
 
 endmodule

@@ -35,9 +35,9 @@ module edg_tracker_snoop
     output logic                          sequencer_issue_slot_o,
     input  logic                          issue_sequencer_ready_i,
 
-    // data slot of a WB that does not write, read when its CMP moves
-    input  logic               move_sequencer_free_i,
-    input  logic [ENTRY_W-1:0] move_sequencer_free_entry_i,
+    // data slot of a WB that does not write, read when its CMP moves, known from the host pick
+    input  logic               ready_sequencer_pick_i,
+    input  logic [ENTRY_W-1:0] ready_sequencer_pick_entry_i,
     output logic               sequencer_slot_read_o,
 
     // completions
@@ -84,15 +84,22 @@ module edg_tracker_snoop
     return onehot;
   endfunction
 
-  function automatic entry_vector_t lowest(input entry_vector_t request);
-    entry_vector_t onehot;
-    logic found;
-    found = 1'b0;
-    for (int unsigned e = 0; e < TRACKERS; e++) begin
-      onehot[e] = request[e] && !found;
-      found = found || request[e];
+  // Synthesis keeps a priority loop as a ripple chain, so the entries below each one are
+  // OR-ed in log2(TRACKERS) doubling steps instead.
+  function automatic entry_vector_t below(input entry_vector_t request);
+    entry_vector_t span;
+    entry_vector_t wider;
+    span = request;
+    for (int unsigned step = 1; step < TRACKERS; step = step * 2) begin
+      wider = span;
+      for (int unsigned e = step; e < TRACKERS; e++) wider[e] = span[e] || span[e-step];
+      span = wider;
     end
-    return onehot;
+    return span << 1;
+  endfunction
+
+  function automatic entry_vector_t lowest(input entry_vector_t request);
+    return request & ~below(request);
   endfunction
 
   function automatic logic [ENTRY_W-1:0] encode(input entry_vector_t onehot);
@@ -200,8 +207,6 @@ module edg_tracker_snoop
   entry_vector_t slot_wait;
   entry_vector_t slot_held;
   entry_vector_t slot_index;
-  entry_vector_t slot_grant_any;
-  entry_vector_t slot_grant_index;
   entry_vector_t slot_leave;
 
   edg_tracker_slots #(
@@ -218,9 +223,7 @@ module edg_tracker_snoop
       .sequencer_slots_release_i    (slot_leave),
       .slots_sequencer_wait_o       (slot_wait),
       .slots_sequencer_held_o       (slot_held),
-      .slots_sequencer_index_o      (slot_index),
-      .slots_sequencer_grant_o      (slot_grant_any),
-      .slots_sequencer_grant_index_o(slot_grant_index)
+      .slots_sequencer_index_o      (slot_index)
   );
 
   // answers clear their hosts, a fatal host counts as answered
@@ -240,42 +243,59 @@ module edg_tracker_snoop
   end
 
   // snoops, one per host and cycle, from the lowest released entry, a data snoop once its
-  // commit holds an owner slot, the one it is given in this cycle included
+  // commit holds an owner slot
+  // verilator lint_off UNUSEDSIGNAL
+  // the released vector is read by the checker only
   entry_vector_t released;
+  // verilator lint_on UNUSEDSIGNAL
   entry_vector_t slot_ready;
   entry_vector_t slot_ready_index;
 
   assign released = released_q | release_hit;
-  assign slot_ready = slot_held | slot_grant_any;
-  assign slot_ready_index = (slot_held & slot_index) | (~slot_held & slot_grant_index);
+  assign slot_ready = slot_held;
+  assign slot_ready_index = slot_index;
 
+  // The release arrives late, behind the issue handshake, so the pick is made over the entries
+  // released before and the entry released now joins it through one compare with those below it.
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_push
     localparam int unsigned HOST = h;
-    entry_vector_t candidate;
-    logic [ENTRY_W-1:0] entry;
+    entry_vector_t owned;
+    entry_vector_t allowed;
+    entry_vector_t earlier;
+    entry_vector_t earlier_below;
+    entry_vector_t fresh;
+    entry_vector_t pick;
+    logic fresh_first;
     logic owner;
 
     always_comb begin
       for (int unsigned e = 0; e < TRACKERS; e++) begin
-        candidate[e] = to_push_q[h][e] && released[e] && !(slot_need_q[e] && !slot_ready[e] &&
+        owned[e] = owner_valid_q[e] && owner_q[e] == HOST_ID_W'(HOST);
+        allowed[e] = to_push_q[h][e] && !(slot_need_q[e] && !slot_ready[e] &&
             owner_q[e] == HOST_ID_W'(HOST));
       end
     end
 
-    assign push_hit[h] = ready_sequencer_snoop_room_i[h] && !ingress_tracker_fatal_i[h] ? lowest(
-        candidate
-    ) : '0;
-    assign entry = encode(push_hit[h]);
-    assign owner = owner_valid_q[entry] && owner_q[entry] == HOST_ID_W'(HOST);
+    assign earlier = allowed & released_q;
+    assign earlier_below = below(earlier);
+    assign fresh = allowed & release_hit;
+    assign fresh_first = (fresh & ~earlier_below) != '0;
+    assign pick = fresh_first ? fresh : earlier & ~earlier_below;
+
+    assign push_hit[h] = ready_sequencer_snoop_room_i[h] && !ingress_tracker_fatal_i[h] ? pick :
+        '0;
+    assign owner = (push_hit[h] & owned) != '0;
 
     always_comb begin
       sequencer_ready_snoop_o[h] = '0;
       sequencer_ready_snoop_o[h].valid = push_hit[h] != '0;
-      sequencer_ready_snoop_o[h].entry[ENTRY_W-1:0] = entry;
-      sequencer_ready_snoop_o[h].kind = (owner && data_kind_q[entry]) ? SNOOP_DATA : SNOOP_INV;
+      sequencer_ready_snoop_o[h].entry[ENTRY_W-1:0] = encode(push_hit[h]);
+      sequencer_ready_snoop_o[h].kind = ((push_hit[h] & owned & data_kind_q) != '0) ? SNOOP_DATA :
+          SNOOP_INV;
       sequencer_ready_snoop_o[h].answer.expects_data = owner;
-      sequencer_ready_snoop_o[h].answer.owner_slot_valid = owner && slot_need_q[entry];
-      sequencer_ready_snoop_o[h].answer.owner_slot = slot_ready_index[entry];
+      sequencer_ready_snoop_o[h].answer.owner_slot_valid = (push_hit[h] & owned & slot_need_q) !=
+          '0;
+      sequencer_ready_snoop_o[h].answer.owner_slot = (push_hit[h] & slot_ready_index) != '0;
     end
   end
 
@@ -317,30 +337,39 @@ module edg_tracker_snoop
   logic quiet_accept_q;
   logic [ENTRY_W-1:0] quiet_accept_entry_q;
   logic [ENTRY_W-1:0] load_entry;
+  entry_vector_t writeback_next;
+  entry_vector_t poison_next;
   logic load_writeback;
   logic load_poison;
-  logic load_lost;
   logic load_done;
-  logic slot_read;
+  logic slot_read_q;
   logic [POOL_LINE_W-1:0] command_line;
 
-  assign load_entry = encode(load_pick);
-  assign load_lost = slot_need_q[load_entry] && !data_got_q[load_entry];
-  assign load_writeback = slot_need_q[load_entry] && data_got_q[load_entry] &&
-      !writeback_issued_q[load_entry];
-  assign load_poison = !load_writeback && !poison_issued_q[load_entry] &&
-      (planned_poison_q[load_entry] || load_lost || writeback_failed_q[load_entry]);
-  assign load_done = !load_writeback && !load_poison && eviction_q[load_entry];
+  // the next command of every entry, selected by the one-hot pick
+  assign writeback_next = slot_need_q & data_got_q & ~writeback_issued_q;
+  assign poison_next = ~writeback_next & ~poison_issued_q &
+      (planned_poison_q | (slot_need_q & ~data_got_q) | writeback_failed_q);
 
-  assign slot_read = move_sequencer_free_i && stale_q[move_sequencer_free_entry_i];
-  assign sequencer_slot_read_o = slot_read;
+  assign load_entry = encode(load_pick);
+  assign load_writeback = (load_pick & writeback_next) != '0;
+  assign load_poison = (load_pick & poison_next) != '0;
+  assign load_done = (load_pick & ~writeback_next & ~poison_next & eviction_q) != '0;
+
+  // The slot read is registered from the host pick, one cycle ahead of the move, to keep the
+  // entry lookup off the issue handshake. An entry's stale flag does not change while it is listed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_read_q <= 1'b0;
+    else slot_read_q <= ready_sequencer_pick_i && stale_q[ready_sequencer_pick_entry_i];
+  end
+
+  assign sequencer_slot_read_o = slot_read_q;
 
   assign command_take_issue = command_valid_q && !command_done_q && issue_sequencer_ready_i &&
-      !slot_read;
+      !slot_read_q;
   assign command_take_done = command_valid_q && command_done_q && !complete_sequencer_evicting_i &&
       !quiet_accept_q;
   assign command_take = command_take_issue || command_take_done;
-  assign command_load = (load_pick != '0) && (!command_valid_q || command_take);
+  assign command_load = (command_ready_q != '0) && (!command_valid_q || command_take);
   assign load_hit = command_load ? load_pick : '0;
   assign take_hit = decode(command_take, command_entry_q);
 
@@ -356,9 +385,9 @@ module edg_tracker_snoop
     if (command_load) begin
       command_entry_q <= load_entry;
       command_done_q  <= load_done;
-      command_lost_q  <= !writeback_failed_q[load_entry];
+      command_lost_q  <= (load_pick & writeback_failed_q) == '0;
       command_owner_q <= owner_q[load_entry];
-      command_slot_q  <= slot_index[load_entry];
+      command_slot_q  <= (load_pick & slot_index) != '0;
       if (load_writeback) command_kind_q <= COMMAND_WRITEBACK;
       else if (load_poison) command_kind_q <= COMMAND_POISON;
       else command_kind_q <= COMMAND_OWN;
@@ -386,20 +415,53 @@ module edg_tracker_snoop
   logic strict_hold;
   logic hazard_take;
   logic [ENTRY_W-1:0] hazard_entry;
-  logic hazard_direct;
-  logic hazard_quiet;
+  logic hazard_direct_q;
+  logic hazard_quiet_q;
+  logic release_direct;
+  logic release_quiet;
+  logic [ENTRY_W-1:0] release_entry;
+
+  // The flags of the entry in the issue register are taken at its release, because they are
+  // final by then (the plan precedes the release) and a lookup by the issue entry would sit in
+  // front of the issue handshake.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hazard_quiet_q  <= 1'b0;
+      hazard_direct_q <= 1'b0;
+    end else if (hazard_tracker_release_i.valid) begin
+      hazard_quiet_q  <= release_quiet;
+      hazard_direct_q <= release_direct;
+    end
+  end
 
   assign strict_hold = (parked_q & strict_q & ~finished_q) != '0;
   // An eviction that only completes in the command register makes no memory command, so the
   // issue register's command may pass it, which keeps evictions from taking issue cycles.
   assign tracker_hazard_issue_ready_o = (issue_sequencer_ready_i &&
-      !(command_valid_q && !command_done_q) && !strict_hold && !slot_read) ||
-      (hazard_tracker_issue_i.valid && hazard_quiet);
+      !(command_valid_q && !command_done_q) && !strict_hold && !slot_read_q) ||
+      (hazard_tracker_issue_i.valid && hazard_quiet_q);
   assign hazard_take = hazard_tracker_issue_i.valid && tracker_hazard_issue_ready_o;
   assign hazard_entry = hazard_tracker_issue_i.entry[ENTRY_W-1:0];
-  assign hazard_quiet = coherent_q[hazard_entry] && quiet_q[hazard_entry];
-  assign hazard_direct = !coherent_q[hazard_entry] || direct_q[hazard_entry];
-  assign accept_hit = decode(hazard_take && !hazard_direct && !hazard_quiet, hazard_entry);
+  assign accept_hit = decode(hazard_take && !hazard_direct_q && !hazard_quiet_q, hazard_entry);
+
+  // The entry toward the issue path is kept in a register of its own, so the entry fields are
+  // looked up without the select between the two sources in front.
+  logic [ENTRY_W-1:0] issue_entry_q;
+  logic command_issue_next;
+
+  assign command_issue_next = command_load ? !load_done :
+      command_valid_q && !command_done_q && !command_take;
+
+  always_ff @(posedge clk) begin
+    if (command_issue_next) begin
+      if (command_load) issue_entry_q <= load_entry;
+      else issue_entry_q <= command_entry_q;
+    end else if (hazard_tracker_release_i.valid) begin
+      issue_entry_q <= release_entry;
+    end else begin
+      issue_entry_q <= hazard_entry;
+    end
+  end
 
   always_comb begin
     sequencer_issue_command_o = '0;
@@ -408,22 +470,20 @@ module edg_tracker_snoop
     sequencer_issue_slot_o = command_slot_q;
     if (command_valid_q && !command_done_q) begin
       sequencer_issue_command_o.valid = command_take_issue;
-      sequencer_issue_command_o.entry[ENTRY_W-1:0] = command_entry_q;
       sequencer_issue_command_o.line = command_line;
       sequencer_issue_kind_o = command_kind_q;
     end else begin
       sequencer_issue_command_o = hazard_tracker_issue_i;
-      sequencer_issue_command_o.valid = hazard_take && hazard_direct;
+      sequencer_issue_command_o.valid = hazard_take && hazard_direct_q;
     end
+    sequencer_issue_command_o.entry = '0;
+    sequencer_issue_command_o.entry[ENTRY_W-1:0] = issue_entry_q;
   end
 
   // completions without a memory command
-  logic [ENTRY_W-1:0] release_entry;
-  logic release_quiet;
-
   assign release_entry = hazard_tracker_release_i.entry[ENTRY_W-1:0];
-  assign release_quiet = hazard_tracker_release_i.valid && coherent_q[release_entry] &&
-      quiet_q[release_entry];
+  assign release_quiet = (release_hit & coherent_q & quiet_q) != '0;
+  assign release_direct = (release_hit & (~coherent_q | direct_q)) != '0;
 
   always_comb begin
     sequencer_ready_quiet_o = '0;
@@ -521,10 +581,10 @@ module edg_tracker_snoop
         // An eviction's poison write is its last command. Its write-back is the last only when
         // the b is OKAY, so such an eviction stops holding strict issue at its completion.
         if (load_hit[e]) begin
-          out_q[e] <= load_writeback || load_poison;
-          finished_q[e] <= !load_writeback && (!load_poison || eviction_q[e]);
-          if (load_writeback) writeback_issued_q[e] <= 1'b1;
-          if (load_poison) poison_issued_q[e] <= 1'b1;
+          out_q[e] <= writeback_next[e] || poison_next[e];
+          finished_q[e] <= !writeback_next[e] && (!poison_next[e] || eviction_q[e]);
+          if (writeback_next[e]) writeback_issued_q[e] <= 1'b1;
+          if (poison_next[e]) poison_issued_q[e] <= 1'b1;
         end
         if (prelim_hit[e]) begin
           out_q[e] <= 1'b0;
@@ -556,8 +616,8 @@ module edg_tracker_snoop
         offset_q[e] <= pool_offset(arbiter_tracker_grant_i.header.line);
       end
       if (load_hit[e]) begin
-        if (load_writeback) kind_q[e] <= COMMAND_WRITEBACK;
-        else if (load_poison) kind_q[e] <= COMMAND_POISON;
+        if (writeback_next[e]) kind_q[e] <= COMMAND_WRITEBACK;
+        else if (poison_next[e]) kind_q[e] <= COMMAND_POISON;
         else kind_q[e] <= COMMAND_OWN;
       end
       if (plan_hit[e]) begin

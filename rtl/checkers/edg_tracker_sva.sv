@@ -616,12 +616,23 @@ module edg_tracker_snoop_sva
     input logic [NUM_HOSTS-1:0] ready_sequencer_snoop_room_i,
     input logic [NUM_HOSTS-1:0] ingress_tracker_fatal_i,
     input answer_t [NUM_HOSTS-1:0] ingress_tracker_answer_i,
+    input filter_plan_t filter_tracker_plan_i,
     input logic strict_hold,
     input logic tracker_hazard_issue_ready_o,
     input issue_t hazard_tracker_issue_i,
     input logic quiet_accept,
     input logic [ENTRY_W-1:0] quiet_accept_entry,
-    input complete_t sequencer_complete_quiet_o
+    input complete_t sequencer_complete_quiet_o,
+    input logic [TRACKERS-1:0] coherent,
+    input logic [TRACKERS-1:0] quiet,
+    input logic [TRACKERS-1:0] direct,
+    input logic hazard_quiet,
+    input logic hazard_direct,
+    input logic command_valid,
+    input logic command_done,
+    input logic [ENTRY_W-1:0] command_entry,
+    input logic [ENTRY_W-1:0] issue_entry,
+    input issue_t sequencer_issue_command_o
 );
 
   default clocking @(posedge clk);
@@ -681,6 +692,51 @@ module edg_tracker_snoop_sva
         pending[h][ingress_tracker_answer_i[h].entry[ENTRY_W-1:0]]);
   end
 
+  // Each host owes an entry an answer from the plan that snoops it until the answer arrives or
+  // the host is fatal, which counts it as answered. The entry waits exactly for those.
+  logic [NUM_HOSTS-1:0][TRACKERS-1:0] owed_q;
+  logic [NUM_HOSTS-1:0][TRACKERS-1:0] sent_q;
+  logic [TRACKERS-1:0] owing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      sent_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        for (int unsigned e = 0; e < TRACKERS; e++) begin
+          if (ingress_tracker_fatal_i[h] || grant_hit[e]) begin
+            owed_q[h][e] <= 1'b0;
+            sent_q[h][e] <= 1'b0;
+          end else begin
+            if (ingress_tracker_answer_i[h].valid &&
+                ingress_tracker_answer_i[h].entry == TRACKER_ID_W'(e)) begin
+              owed_q[h][e] <= 1'b0;
+              sent_q[h][e] <= 1'b0;
+            end
+            if (filter_tracker_plan_i.valid && filter_tracker_plan_i.entry == TRACKER_ID_W'(e) &&
+                filter_tracker_plan_i.snoop[h] != SNOOP_NONE) begin
+              owed_q[h][e] <= 1'b1;
+            end
+            if (push_hit[h][e]) sent_q[h][e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    owing = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) owing = owing | owed_q[h];
+  end
+
+  a_waits_owed :
+  assert property ((to_push | pending) == owed_q);
+  a_pending_sent :
+  assert property (pending == sent_q);
+  a_load_owed :
+  assert property ((load_hit & owing) == '0);
+
   // a command is loaded only once every answer is in, and strict issue holds later commits
   a_load_answered :
   assert property ((load_hit & ~(answered & parked)) == '0);
@@ -707,6 +763,19 @@ module edg_tracker_snoop_sva
 
   a_evicted_finished :
   assert property ((evicted_q & parked & ~finished) == '0);
+
+  // the flags and entry registered for the issue path equal those of the entry they stand for
+  logic [ENTRY_W-1:0] hazard_entry;
+
+  assign hazard_entry = hazard_tracker_issue_i.entry[ENTRY_W-1:0];
+
+  a_issue_flags :
+  assert property (hazard_tracker_issue_i.valid |->
+      hazard_quiet == (coherent[hazard_entry] && quiet[hazard_entry]) &&
+      hazard_direct == (!coherent[hazard_entry] || direct[hazard_entry]));
+  a_issue_entry :
+  assert property (sequencer_issue_command_o.valid |->
+      issue_entry == ((command_valid && !command_done) ? command_entry : hazard_entry));
 
 endmodule
 
@@ -736,6 +805,7 @@ bind edg_tracker_snoop edg_tracker_snoop_sva #(
     .ready_sequencer_snoop_room_i(ready_sequencer_snoop_room_i),
     .ingress_tracker_fatal_i     (ingress_tracker_fatal_i),
     .ingress_tracker_answer_i    (ingress_tracker_answer_i),
+    .filter_tracker_plan_i       (filter_tracker_plan_i),
     .strict_hold                 (strict_hold),
     .tracker_hazard_issue_ready_o(tracker_hazard_issue_ready_o),
     .hazard_tracker_issue_i      (hazard_tracker_issue_i),
@@ -743,5 +813,15 @@ bind edg_tracker_snoop edg_tracker_snoop_sva #(
     .quiet_accept_entry          (quiet_accept_entry_q),
     .sequencer_complete_quiet_o  (sequencer_complete_quiet_o),
     .finished                    (finished_q),
-    .evicted_hit                 (evicted_hit)
+    .evicted_hit                 (evicted_hit),
+    .coherent                    (coherent_q),
+    .quiet                       (quiet_q),
+    .direct                      (direct_q),
+    .hazard_quiet                (hazard_quiet_q),
+    .hazard_direct               (hazard_direct_q),
+    .command_valid               (command_valid_q),
+    .command_done                (command_done_q),
+    .command_entry               (command_entry_q),
+    .issue_entry                 (issue_entry_q),
+    .sequencer_issue_command_o   (sequencer_issue_command_o)
 );

@@ -586,6 +586,12 @@ module edg_formal_channel
         `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.command_ready_q == '0);
         `EDG_CHANNEL_LEMMA (!u_tracker.g_snoop.u_snoop.command_valid_q);
         `EDG_CHANNEL_LEMMA (!u_tracker.g_snoop.u_snoop.quiet_accept_q);
+        `EDG_CHANNEL_LEMMA (!u_tracker.g_snoop.u_snoop.slot_read_q);
+        if (u_hazard.issue_valid_q) begin
+          `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.hazard_direct_q);
+          `EDG_CHANNEL_LEMMA (!u_tracker.g_snoop.u_snoop.hazard_quiet_q);
+          `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.issue_entry_q == ENTRY_W'(u_hazard.issue_entry_q));
+        end
         for (int unsigned e = 0; e < TRACKERS; e++) begin
           if (live[e]) `EDG_CHANNEL_LEMMA (u_tracker.g_snoop.u_snoop.kind_q[e] == COMMAND_OWN);
         end
