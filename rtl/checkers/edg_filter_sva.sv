@@ -26,6 +26,8 @@ module edg_filter_sva
     input logic                             walk_step,
     input logic                             step_valid_f2,
     input logic                             commit_f2,
+    input logic          [  SLOT_COUNT-1:0] hit_f2,
+    input logic          [WAY_TAG_W+SET_W-1:0] line_f2,
     input logic                             insert_f2,
     input logic          [      WORD_W-1:0] word_f2,
     input logic                             way_found_f2,
@@ -37,6 +39,8 @@ module edg_filter_sva
     input filter_plan_t                     plan,
     input logic          [2*SLOT_COUNT-1:0] slot_state_bits,
     input logic          [        SLOT_W:0] victim_count,
+    input logic          [      SLOT_W-1:0] order       [SLOT_COUNT],
+    input logic          [      SLOT_W-1:0] order_head,
     input logic                             insert_f3,
     input logic          [      SLOT_W-1:0] insert_slot_f3,
     input logic                             evict_f3,
@@ -83,6 +87,8 @@ module edg_filter_sva
   logic [       SET_W-1:0] written_set_q;
   logic [      WORD_W-1:0] written_word_q;
   logic                    way_and_victim;
+  logic                    hit_stale;
+  logic                    order_broken;
 
   assign lookup_f1 = commit_f1 || eviction_f1;
 
@@ -149,6 +155,30 @@ module edg_filter_sva
             slot_line[s] == {written_word_q[WAY_W+w*WAY_BITS+1+NUM_HOSTS+:WAY_TAG_W],
                              written_set_q}) begin
           way_and_victim = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a commit in F2 holds a hit for exactly the victims of its line
+  always_comb begin
+    hit_stale = 1'b0;
+    for (int unsigned s = 0; s < SLOT_COUNT; s++) begin
+      if (hit_f2[s] != (slot_state[s] == VICTIM && slot_line[s] == line_f2)) hit_stale = 1'b1;
+    end
+  end
+
+  // the victim order lists victims, each once
+  always_comb begin
+    order_broken = 1'b0;
+    for (int unsigned k = 0; k < SLOT_COUNT; k++) begin
+      if (k < int'(victim_count)) begin
+        if (slot_state[order[SLOT_W'(order_head+k)]] != VICTIM) order_broken = 1'b1;
+        for (int unsigned j = k + 1; j < SLOT_COUNT; j++) begin
+          if (j < int'(victim_count) &&
+              order[SLOT_W'(order_head+k)] == order[SLOT_W'(order_head+j)]) begin
+            order_broken = 1'b1;
+          end
         end
       end
     end
@@ -258,6 +288,10 @@ module edg_filter_sva
   assert property (evicted.valid |-> $onehot(completed));
   a_slot_count :
   assert property (int'(victim_count) <= SLOT_COUNT);
+  a_hit_is_victims :
+  assert property (commit_f2 |-> !hit_stale);
+  a_victim_order :
+  assert property (!order_broken);
 
   c_walk_step :
   cover property (step_valid_f2);
@@ -290,6 +324,8 @@ bind edg_filter edg_filter_sva #(
     .walk_step      (walk_step),
     .step_valid_f2  (lookup_f2_q.valid && lookup_f2_q.kind == OP_KIND_STEP),
     .commit_f2      (lookup_f2_q.valid && lookup_f2_q.kind == OP_KIND_COMMIT),
+    .hit_f2         (hit_f2_q),
+    .line_f2        (lookup_f2_q.line),
     .insert_f2      (lookup_f2_q.valid && lookup_f2_q.kind == OP_KIND_COMMIT && delta_f2 > 0),
     .word_f2        (word_f2),
     .way_found_f2   (way_found_f2),
@@ -301,6 +337,8 @@ bind edg_filter edg_filter_sva #(
     .plan           (filter_tracker_plan_o),
     .slot_state_bits((2 * SLOT_COUNT)'(u_victims.state_q)),
     .victim_count   (u_victims.victim_count_q),
+    .order          (u_victims.order_q),
+    .order_head     (u_victims.order_head_q),
     .insert_f3      (insert_f3_q),
     .insert_slot_f3 (slot_f3_q),
     .evict_f3       (evict_f3_q),

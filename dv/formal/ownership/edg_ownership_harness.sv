@@ -6,6 +6,7 @@ module edg_ownership_harness
     parameter  int unsigned FILTER_SETS  = 2,
     parameter  int unsigned FILTER_WAYS  = 2,
     parameter  bit          SMALL_LINES  = 1'b0,
+    parameter  bit          WATCH        = 1'b1,
     localparam int unsigned CHANNEL_BITS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 0,
     localparam int unsigned LINE_W       = POOL_LINE_W - CHANNEL_BITS
 ) (
@@ -259,6 +260,127 @@ module edg_ownership_harness
     end
   end
 
+  // Lemmas for the unbounded task. They tie the pipeline registers, the slot reservations and the
+  // victim order to the set RAM and the slot states, which k-induction cannot learn by itself.
+  localparam int unsigned SLOT_W = (SLOT_COUNT > 1) ? $clog2(SLOT_COUNT) : 1;
+  localparam int unsigned WORD_W = WAY_W + FILTER_WAYS * WAY_BITS;
+  localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_RESERVED = 2'd1;
+  localparam logic [1:0] KIND_COMMIT = 2'd0;
+  localparam logic [1:0] KIND_EVICTION = 2'd1;
+  localparam logic [1:0] KIND_STEP = 2'd2;
+  localparam logic [1:0] PHASE_IDLE = 2'd0;
+  localparam logic [1:0] PHASE_STEP = 2'd2;
+
+  logic              commit_f2;
+  logic              eviction_f2;
+  logic              step_f2;
+  logic [WORD_W-1:0] set_word_f2;
+
+  assign commit_f2 = u_filter.lookup_f2_q.valid && u_filter.lookup_f2_q.kind == KIND_COMMIT;
+  assign eviction_f2 = u_filter.lookup_f2_q.valid && u_filter.lookup_f2_q.kind == KIND_EVICTION;
+  assign step_f2 = u_filter.lookup_f2_q.valid && u_filter.lookup_f2_q.kind == KIND_STEP;
+
+  // the set word of F2 after the write that F3 makes in this cycle
+  assign set_word_f2 = (u_filter.write_f3_q && u_filter.set_f3_q == u_filter.set_f2) ?
+      u_filter.word_f3_q : u_filter.u_sets.g_flops.storage_q[u_filter.set_f2];
+
+  // slots held by a lookup in F1, F2 or F3
+  logic [2:0]             held;
+  logic [2:0][SLOT_W-1:0] held_slot;
+
+  assign held[0] = u_filter.step_request_q && u_filter.step_slot_valid_q;
+  assign held_slot[0] = u_filter.step_slot_q;
+  assign held[1] = (commit_f2 || step_f2) && u_filter.lookup_f2_q.slot_valid;
+  assign held_slot[1] = u_filter.lookup_f2_q.slot;
+  assign held[2] = u_filter.insert_f3_q || u_filter.release_f3_q;
+  assign held_slot[2] = u_filter.release_slot_f3_q;
+
+  // queued victims, from the head
+  logic [SLOT_COUNT-1:0]            queued;
+  logic [SLOT_COUNT-1:0][SLOT_W-1:0] queued_slot;
+
+  always_comb begin
+    for (int unsigned k = 0; k < SLOT_COUNT; k++) begin
+      queued[k] = k < int'(u_filter.u_victims.victim_count_q);
+      queued_slot[k] = u_filter.u_victims.order_q[SLOT_W'(u_filter.u_victims.order_head_q + k)];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // nothing moves while the sets are cleared
+      if (u_filter.clearing_q) begin
+        l_clear_idle : assert (!u_filter.lookup_f2_q.valid && !u_filter.valid_f3_q &&
+            !u_filter.write_f3_q && !u_filter.insert_f3_q && !u_filter.update_f3_q &&
+            !u_filter.evict_f3_q && !u_filter.release_f3_q && !u_filter.clear_f3_q &&
+            !u_filter.step_request_q && !u_filter.step_slot_valid_q &&
+            u_filter.u_walk.phase_q == PHASE_IDLE && !u_filter.u_walk.step_q &&
+            u_filter.u_victims.victim_count_q == '0);
+        for (int unsigned v = 0; v < SLOT_COUNT; v++) begin
+          assert (u_filter.u_victims.state_q[v] == SLOT_FREE);
+        end
+      end
+
+      // walk steps, one every other cycle, each with the walk's set held from F1 to F2
+      l_step_request : assert (u_filter.u_walk.step_q == u_filter.step_request_q);
+      if (step_f2) l_step_spaced : assert (!u_filter.step_request_q);
+      if (u_filter.step_request_q) begin
+        l_step_f1_phase : assert (u_filter.u_walk.phase_q == PHASE_STEP &&
+            !u_filter.step_ends_f3_q && !u_filter.u_walk.ended_q);
+      end
+      if (step_f2) l_step_f2_phase : assert (u_filter.u_walk.phase_q == PHASE_STEP);
+      if (u_filter.step_ends_f3_q) begin
+        l_step_ends : assert (u_filter.u_walk.phase_q == PHASE_STEP && u_filter.u_walk.ended_q);
+      end
+
+      // F2 reads the set as it stands once F3 has written
+      if (commit_f2 || step_f2) l_word_f2 : assert (u_filter.word_f2 == set_word_f2);
+
+      // a commit in F2 hits exactly the victim slots of its line
+      if (commit_f2) begin
+        for (int unsigned v = 0; v < SLOT_COUNT; v++) begin
+          assert (u_filter.hit_f2_q[v] ==
+              (slot_victim[v] && slot_line[v] == u_filter.lookup_f2_q.line));
+        end
+        l_commit_slot : assert (u_filter.lookup_f2_q.slot_valid ==
+            opcode_caches(u_filter.lookup_f2_q.opcode));
+      end
+      if (eviction_f2) l_eviction_slot : assert (!u_filter.lookup_f2_q.slot_valid);
+      if (u_filter.insert_f3_q) l_insert_slot : assert (u_filter.slot_f3_q == u_filter.release_slot_f3_q);
+
+      // every held slot is reserved, and no two lookups hold one slot
+      for (int unsigned i = 0; i < 3; i++) begin
+        if (held[i]) begin
+          assert (u_filter.u_victims.state_q[held_slot[i]] == SLOT_RESERVED);
+          for (int unsigned j = i + 1; j < 3; j++) begin
+            if (held[j]) assert (held_slot[i] != held_slot[j]);
+          end
+        end
+      end
+
+      // the victim order lists distinct victims, none of them on its way out
+      l_offer_valid : assert (offer.valid == (u_filter.u_victims.victim_count_q != '0));
+      l_count : assert (u_filter.u_victims.victim_count_q <= SLOT_COUNT);
+      for (int unsigned k = 0; k < SLOT_COUNT; k++) begin
+        if (queued[k]) begin
+          assert (slot_victim[queued_slot[k]]);
+          for (int unsigned j = k + 1; j < SLOT_COUNT; j++) begin
+            if (queued[j]) assert (queued_slot[k] != queued_slot[j]);
+          end
+          if (eviction_f2) assert (queued_slot[k] != u_filter.lookup_f2_q.slot);
+          if (u_filter.evict_f3_q) assert (queued_slot[k] != u_filter.slot_f3_q);
+        end
+      end
+      if (eviction_f2) begin
+        l_eviction_f2 : assert (slot_victim[u_filter.lookup_f2_q.slot] &&
+            u_filter.hit_f2_q == SLOT_COUNT'(1) << u_filter.lookup_f2_q.slot);
+        if (u_filter.evict_f3_q) l_evictions_apart : assert (u_filter.lookup_f2_q.slot != u_filter.slot_f3_q);
+      end
+      if (u_filter.evict_f3_q) l_eviction_f3 : assert (slot_victim[u_filter.slot_f3_q]);
+    end
+  end
+
   // set word and victim entry as F2 sees them after forwarding
   logic [FILTER_WAYS-1:0][WAY_TAG_W-1:0] tag_f2;
   logic [FILTER_WAYS-1:0][NUM_HOSTS-1:0] holders_f2;
@@ -272,34 +394,37 @@ module edg_ownership_harness
     end
   end
 
-  edg_ownership_watch #(
-      .NUM_HOSTS  (NUM_HOSTS),
-      .LINE_W     (LINE_W),
-      .FILTER_SETS(FILTER_SETS),
-      .FILTER_WAYS(FILTER_WAYS)
-  ) u_watch (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .watched_line      (watched_line),
-      .grant             (grant),
-      .fatal             (fatal),
-      .step_f1           (u_filter.step_f1),
-      .step_slot_f1      (u_filter.step_slot_valid_q),
-      .walk_reason       (u_filter.walk_reason),
-      .walk_host         (u_filter.walk_host),
-      .walk_extent       (u_filter.walk_extent),
-      .walk_set          (u_filter.walk_set),
-      .tag_f2            (tag_f2),
-      .holders_f2        (holders_f2),
-      .owned_f2          (owned_f2),
-      .slot_found_f2     (u_filter.slot_found_f2),
-      .slot_holders_f2   (u_filter.slot_holders_f2),
-      .slot_owned_f2     (u_filter.slot_owned_f2),
-      .slot_lost_f2      (u_filter.slot_lost_f2),
-      .victim_f2         (u_filter.victim_f2),
-      .victim_line_f2    (u_filter.victim_line_f2),
-      .plan              (plan)
-  );
+  // the reference of the watched line is left out of the state-only proof
+  if (WATCH) begin : g_watch
+    edg_ownership_watch #(
+        .NUM_HOSTS  (NUM_HOSTS),
+        .LINE_W     (LINE_W),
+        .FILTER_SETS(FILTER_SETS),
+        .FILTER_WAYS(FILTER_WAYS)
+    ) u_watch (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .watched_line      (watched_line),
+        .grant             (grant),
+        .fatal             (fatal),
+        .step_f1           (u_filter.step_f1),
+        .step_slot_f1      (u_filter.step_slot_valid_q),
+        .walk_reason       (u_filter.walk_reason),
+        .walk_host         (u_filter.walk_host),
+        .walk_extent       (u_filter.walk_extent),
+        .walk_set          (u_filter.walk_set),
+        .tag_f2            (tag_f2),
+        .holders_f2        (holders_f2),
+        .owned_f2          (owned_f2),
+        .slot_found_f2     (u_filter.slot_found_f2),
+        .slot_holders_f2   (u_filter.slot_holders_f2),
+        .slot_owned_f2     (u_filter.slot_owned_f2),
+        .slot_lost_f2      (u_filter.slot_lost_f2),
+        .victim_f2         (u_filter.victim_f2),
+        .victim_line_f2    (u_filter.victim_line_f2),
+        .plan              (plan)
+    );
+  end
 
   always_comb begin
     if (rst_n) c_owned_victim : cover (u_filter.victim_f2 && u_filter.victim_owned_f2);
