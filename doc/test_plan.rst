@@ -170,6 +170,18 @@ Top-level tests
        each victim line is held at memory, so the capture rule keeps the oldest victim from
        being evicted: FILTER_VICTIMS rises by 2 x NUM_HOSTS with EVICTIONS unchanged, and
        after the release every victim is evicted with one SNP_INV to its host
+   * - coherent_owner_requests
+     - both
+     - 166
+     - the owner of a line sends RDO, RDS, RDO, WRM, RDO and WR to it, one at a time: no step
+       snoops any host, the model's owner and holders follow each step, and a read of another
+       host then returns the WR's data without a snoop
+   * - coherent_replay_start_walk
+     - both
+     - 167
+     - an empty replay started while one host owns a modified line and the last host shares
+       another: the start walk sends exactly one SNP_INV to each, neither line stays cached,
+       and memory then returns the owner's store
    * - trace_full_random
      - both
      - 30
@@ -301,6 +313,17 @@ Top-level tests
      - a reset twice in coherent traffic with a snoop outstanding, an answer to it and an
        access on every other port in the first cycle out of reset, the coherent registers
        and counters at their reset values, and no snoop for a line held before the reset
+   * - coherent_smoke
+     - both
+     - 100
+     - one line of every channel taken through RDS by two hosts, an upgrade by RDO,
+       an RDS of the stored owned line, RDO of a shared and of an owned line, WB, RD,
+       RDS and EVC, one request at a time with memory at 16 cycles: SNP_INV to a
+       holder and to an owner and SNP_DATA, each host answering with SNP_ACK and
+       SNP_DATA_ACK, every snoop and response against the model in commit order, the
+       readers' data equal to the owner's store, and the filter counters and holders at
+       the end. It ends within 6,000 cycles on the large build and 4,000 on the small
+       build, and also runs on the netlist of the small build
    * - coherent_two_hosts
      - both
      - 101
@@ -375,8 +398,11 @@ Top-level tests
      - 106
      - every host on four coherent lines per channel with fills, upgrades, silent stores,
        WB, EVC, silent drops and uncached requests beside plain traffic, host caches judged
-       by the host-view table and each other, then every line given back and GRANTS,
-       LOOKUPS, SNOOPS, OWNER_TRANSFERS, POISONED_LINES and EVICTIONS against the model
+       by the host-view table and each other, then every line given back. The commit order
+       of every line is derived from the ports (see Derived commit order) and must explain
+       every snoop and every response of the line. The host caches at the end equal the
+       holders and owner that the derived order leaves, no victim is made, and GRANTS,
+       LOOKUPS, SNOOPS, OWNER_TRANSFERS, POISONED_LINES and EVICTIONS agree with the model
    * - coherent_thrash
      - both
      - 107
@@ -390,12 +416,13 @@ Top-level tests
      - a capture that starts with a modified owned line, a clean owned line and a line
        shared by two hosts, which the start walk evicts with the owner's data in memory
        before the first logged commit, then coherent and plain traffic of every host with
-       evictions and no record dropped, the log of every channel against the hosts' post-cut
-       streams (each host's commit records its requests in port order with their tags, one
-       eviction record per eviction after the start walk, sequence numbers without a hole up
-       to the stop record), and three replays under timing seeds from memory as
-       the start walk left it, each done without divergence with the captured AXI order and
-       responses and no line held at the end (DR31)
+       evictions and no record dropped. The log of every channel is checked by the capture
+       model as in the other capture tests (see Capture checks), and again against the
+       hosts' post-cut streams (each host's commit records its requests in port order with
+       their tags, one eviction record per eviction after the start walk, sequence numbers
+       without a hole up to the stop record). Three replays under timing seeds from memory
+       as the start walk left it follow, each done without divergence with the captured AXI
+       order and responses and no line held at the end (DR31)
    * - coherent_figures
      - both
      - 109
@@ -473,6 +500,32 @@ Top-level tests
        and the walk waiting without a poison write; the WB then writes the line and a read
        returns it unpoisoned (DR30)
 
+Derived commit order
+--------------------
+
+Where coherent requests of several hosts overlap, the test cannot know the commit
+order beforehand, so the reference model derives it for every line once every host
+is idle. It keeps each line's requests that passed decode and, for every host, the
+responses and snoops of the line in the order they left its port. An order of the
+line's commits is accepted when all of these hold:
+
+* the commits of one host follow its port order,
+* a commit is made at least 6 cycles after its request was at the port (the queue
+  head at t+5 at the earliest, the commit one cycle after the pick), and before its
+  response and its snoops leave the port,
+* no two commits of the line take the same cycle,
+* applied to the outcome table from an absent line, the order gives each host exactly
+  the responses and snoops that it received for the line, in the order received,
+* every snoop of one commit carries the same snoop ID.
+
+The model searches the orders depth first and accepts the first that explains every
+response and snoop, so a race that the specification leaves open passes in either
+order. A snoop for the wrong commit, of the wrong kind, or out of order against its
+host's responses leaves no order and fails the line, with the furthest point that
+any order reached. A search of more than 2^19 states is reported as a failure, not
+skipped. The bound of 6 cycles is the earliest commit that the ports allow, so where
+requests overlap widely another order may explain a wrong outcome.
+
 Capture checks
 --------------
 
@@ -489,6 +542,16 @@ padding fills the rest of its line, and TRACE_STATUS and the channel counters ag
 the log. Spill writes go to consecutive lines from the start of the region with every
 strobe set and WUSER 0, and none comes after TRACE_STATUS.stopped. The testbench knows the
 time base only from the TIME registers.
+
+A record on a coherent extent, and an eviction record, gives the commands of the
+outcome table instead of one command. The capture model applies the records in log
+order to a filter that starts empty, so an owner's write-back is expected ahead of the
+commit's own access, an eviction of an owned line gives one write of the line, and a
+WB of a line that its host does not own and every EVC give none. An eviction record
+must name host 0 and tag 0, its pick time must lie inside the capture, and its kind
+may be 1 only after a host has gone fatal. The model does not follow fatal hosts or
+failed write-backs through a capture, so a capture with either is reported as a
+mismatch, and so is a coherent commit after a gap record.
 
 A stop for a full region (cause 4) is not reached at the top level, because the smallest
 region holds 2^22 lines of each channel on the large build and 2^24 on the small build.
@@ -1107,6 +1170,11 @@ the known-issues list of the README names it. Three points are excluded:
 
 No point is a known miss at present.
 
+The host agents' random steps send no RDS, RDO, WRM or WR to a line that the host
+owns, and the coherent replay tests start from an empty filter. The directed tests
+coherent_owner_requests and coherent_replay_start_walk reach these rows of the outcome
+table and a replay start walk that takes a step.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 44 20
@@ -1178,6 +1246,46 @@ No point is a known miss at present.
      - ``dv/tb/edg_coverage.sv``
    * - ``fatal_cover.own_requests``
      - a port going fatal with requests of its own outstanding
+     - ``dv/tb/edg_coverage.sv``
+   * - ``fatal_cover.snoop_cause``
+     - a port going fatal with each cause from 8 to 10
+     - ``dv/tb/edg_coverage.sv``
+   * - ``snoop_cover.kind``
+     - SNP_INV to a holder, SNP_INV to an owner and SNP_DATA at a port
+     - ``dv/tb/edg_coverage.sv``
+   * - ``snoop_cover.answer``
+     - SNP_ACK, SNP_DATA_ACK and SNP_DATA_ACK with poison taken at a port
+     - ``dv/tb/edg_coverage.sv``
+   * - ``outcome_cover.row``
+     - every row of the outcome table (specification, Coherent sharing, Outcomes), judged
+       by the opcode and the line as the filter finds it in F2, and counted when the plan
+       that leaves F3 carries the row's snoops, with no fatal requester or holder
+     - ``dv/tb/edg_coverage.sv``
+   * - ``walk_cover.step``
+     - a walk step in F2 for each reason (release, fatal host, capture start, replay start)
+     - ``dv/tb/edg_coverage.sv``
+   * - ``walk_cover.empty``
+     - a walk that finds the filter and victim buffer empty and ends without a step
+     - ``dv/tb/edg_coverage.sv``
+   * - ``review_cover.dr27``
+     - a commit to a victim line one or two cycles after the miss that made it, found
+       by the forward of the insert into F2 or into F1
+     - ``dv/tb/edg_coverage.sv``
+   * - ``review_cover.dr28``
+     - a commit under strict issue waiting for an owner slot
+     - ``dv/tb/edg_coverage.sv``
+   * - ``review_cover.dr29``
+     - a WB passing decode on an entry in the releasing state
+     - ``dv/tb/edg_coverage.sv``
+   * - ``review_cover.dr30``
+     - an RDS or RDO of a fatal host at the filter
+     - ``dv/tb/edg_coverage.sv``
+   * - ``review_cover.dr31``
+     - a capture start walk taking an owned line
+     - ``dv/tb/edg_coverage.sv``
+   * - ``review_cover.dr32``
+     - an RDS or RDO head held for its host's victim slots while another host's coherent
+       head is picked
      - ``dv/tb/edg_coverage.sv``
    * - ``same_line_cover.writes``
      - writes of two hosts to one line enqueued with the same arrival time

@@ -7,6 +7,11 @@ package edg_cover_tests_pkg;
   import edg_replay_tests_pkg::*;
   import edg_capture_rule_tests_pkg::*;
 
+  import "DPI-C" function void edg_model_coherent_ordered(input int on);
+  import "DPI-C" function int edg_model_filter_holders(input longint pool);
+  import "DPI-C" function int edg_model_filter_owner(input longint pool);
+  import "DPI-C" function int edg_model_expected_snoops();
+
   localparam int STRICT_READS = 12;
 
   // a spill write to this region line reuses the index of line 0
@@ -22,6 +27,9 @@ package edg_cover_tests_pkg;
 
   localparam int HELD_INDEX = 52;
   localparam int HELD_POOL = 212;
+
+  localparam int OWNER_INDEX = 54;
+  localparam int OWNER_POOL = 214;
 
   typedef struct {
     int gap;
@@ -65,6 +73,8 @@ package edg_cover_tests_pkg;
         "extent_refusal_at_end":     refusal_at_end();
         "load_class_error_minimum":  error_below_minimum();
         "snoop_class_victims_held":  snoop_class_victims_held();
+        "coherent_owner_requests":   owner_requests();
+        "coherent_replay_start_walk": replay_start_walk();
         default:                     super.run(name);
       endcase
     endtask
@@ -392,6 +402,135 @@ package edg_cover_tests_pkg;
       trace_stop();
       trace_wait_stopped(20000, what);
       quiesce();
+      env.finish(what);
+    endtask
+
+    function int snoop_total();
+      int total;
+      total = 0;
+      for (int h = 0; h < env.hosts; h++) total += env.agent[h].snoops_seen.size();
+      return total;
+    endfunction
+
+    function int snoops_of_line(int host, longint line, longint from);
+      int count;
+      count = 0;
+      foreach (env.agent[host].snoops_seen[i])
+        if (env.agent[host].snoops_seen[i].line == line && env.agent[host].snoops_seen[i].cycle >= from)
+          count++;
+      return count;
+    endfunction
+
+    // Host 0 owns a line and sends RDS, RDO, WRM and WR to it. The ordered model gives each
+    // step's state before and after, and no step of an owner snoops anyone.
+    task owner_requests();
+      string      what;
+      int         channel;
+      int         steps    [6];
+      int         owner;
+      int         snoops_before;
+      longint     line;
+      longint     pool;
+      bit [511:0] data;
+      what = "coherent_owner_requests";
+      env.quiet_settings();
+      env.bring_up();
+      env.add_coherent_extent((1 << env.hosts) - 1, OWNER_INDEX, OWNER_POOL);
+      edg_model_coherent_ordered(1);
+      channel = random_below(env.channels);
+      line = followed(env.line_on(0, OWNER_INDEX, env.random_offset(), channel));
+      pool = env.pool_line(0, line);
+      steps = '{OP_RDO, OP_RDS, OP_RDO, OP_WRM, OP_RDO, OP_WR};
+
+      foreach (steps[i]) begin
+        string step_name;
+        step_name = $sformatf("%s, step %0d (opcode %0d)", what, i, steps[i]);
+        owner = edg_model_filter_owner(pool);
+        if (owner != ((i == 0 || steps[i-1] == OP_WRM) ? -1 : 0))
+          tb_error($sformatf("%s: the model has owner %0d before the step", step_name, owner));
+        snoops_before = snoop_total();
+        data = env.agent[0].new_data();
+        if (steps[i] == OP_WRM) env.agent[0].push_data(OP_WRM, line, data, 64'h00FF_00FF_00FF_00FF);
+        else env.agent[0].push_data(steps[i], line, data);
+        env.wait_idle(0);
+        env.cycles(20);
+        if (snoop_total() != snoops_before)
+          tb_error($sformatf("%s: %0d snoops at the ports, the table gives none", step_name,
+                             snoop_total() - snoops_before));
+        owner = edg_model_filter_owner(pool);
+        if ((steps[i] == OP_WRM || steps[i] == OP_WR) ?
+            edg_model_filter_holders(pool) != 0 : owner != 0)
+          tb_error($sformatf("%s: the model has holders 0x%0x and owner %0d after the step",
+                             step_name, edg_model_filter_holders(pool), owner));
+      end
+
+      // the line is absent, so another host's read snoops nobody and returns the WR's data
+      if (env.hosts > 1) begin
+        snoops_before = snoop_total();
+        env.agent[1].push(OP_RD, line);
+        env.wait_idle(1);
+        env.cycles(20);
+        if (snoop_total() != snoops_before)
+          tb_error($sformatf("%s: %0d snoops for a read of an absent line", what,
+                             snoop_total() - snoops_before));
+        env.expect_data(1, data, {what, ", read by host 1"});
+      end
+      if (edg_model_expected_snoops() != 0)
+        tb_error($sformatf("%s: the model still expects %0d snoops", what,
+                           edg_model_expected_snoops()));
+      env.finish(what);
+    endtask
+
+    // A replay start walks every filter before its first record. With an owned and modified line
+    // of host 0 and a shared line of the last host cached, an empty replay evicts both: each
+    // holder gets one SNP_INV and the owner's store reaches memory.
+    task replay_start_walk();
+      string      what;
+      int         channel;
+      int         last;
+      longint     owned_line;
+      longint     shared_line;
+      longint     started;
+      bit [511:0] stored;
+      what = "coherent_replay_start_walk";
+      env.quiet_settings();
+      env.bring_up();
+      trace_setup();
+      env.add_coherent_extent((1 << env.hosts) - 1, OWNER_INDEX, OWNER_POOL);
+      channel = random_below(env.channels);
+      last = env.hosts - 1;
+      owned_line = followed(env.line_on(0, OWNER_INDEX, 'h100 << env.channel_bits, channel));
+      shared_line = followed(env.line_on(last, OWNER_INDEX, 'h200 << env.channel_bits, channel));
+      env.agent[0].push(OP_RDO, owned_line);
+      env.wait_idle(0);
+      env.agent[0].silent_store(owned_line);
+      stored = env.agent[0].cache_get(owned_line).data;
+      env.agent[last].push(OP_RDS, shared_line);
+      env.wait_idle(last);
+      env.cycles(20);
+
+      // the walk visits every set, so on the large build it outlasts the empty replay
+      started = cycle_now;
+      start_empty_replay(what);
+      while ((snoops_of_line(0, owned_line, started) == 0 ||
+              snoops_of_line(last, shared_line, started) == 0) &&
+             cycle_now - started < 4 * env.filter_sets + 2000)
+        env.cycles(20);
+      env.cycles(200);
+      if (snoops_of_line(0, owned_line, started) != 1)
+        tb_error($sformatf("%s: host 0 got %0d snoops of its owned line after the start, expected 1",
+                           what, snoops_of_line(0, owned_line, started)));
+      if (snoops_of_line(last, shared_line, started) != 1)
+        tb_error($sformatf("%s: host %0d got %0d snoops of its shared line after the start, expected 1",
+                           what, last, snoops_of_line(last, shared_line, started)));
+      if (env.agent[0].cache_get(owned_line).state != LINE_NONE ||
+          env.agent[last].cache_get(shared_line).state != LINE_NONE)
+        tb_error($sformatf("%s: a line is still held after the start walk", what));
+
+      // memory holds the owner's store
+      env.agent[last].push(OP_RD, owned_line);
+      env.wait_idle(last);
+      env.expect_data(last, stored, {what, ", read of the written-back line"});
       env.finish(what);
     endtask
 
