@@ -14,7 +14,9 @@ module edg_ram_1r1w_asap7
     output logic [ WIDTH-1:0] read_data_o
 );
 
-  localparam int unsigned SHAPE = best_shape(SHAPE_32X46, SHAPE_128X64, DEPTH, WIDTH);
+  // fakeregfile_128x64 is left out: its pins lie so close to its own supply rails that the
+  // router cannot reach them without spacing and short violations
+  localparam int unsigned SHAPE = best_shape(SHAPE_32X46, SHAPE_64X64, DEPTH, WIDTH);
   localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
   localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -69,18 +71,6 @@ module edg_ram_1r1w_asap7
         );
       end else if (SHAPE == SHAPE_64X64) begin : g_64x64
         fakeregfile_64x64 u_macro (
-            .wclk     (clk),
-            .rclk     (clk),
-            .wen_in   (row_write),
-            .waddr_in (write_macro_address),
-            .wdata_in (write_data_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}}),
-            .ren_in   (row_read),
-            .raddr_in (read_macro_address),
-            .rdata_out(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
-      end else if (SHAPE == SHAPE_128X64) begin : g_128x64
-        fakeregfile_128x64 u_macro (
             .wclk     (clk),
             .rclk     (clk),
             .wen_in   (row_write),

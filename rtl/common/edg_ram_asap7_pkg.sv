@@ -7,7 +7,6 @@ package edg_ram_asap7_pkg;
   localparam int unsigned SHAPE_256X32 = 3;
   localparam int unsigned SHAPE_32X46 = 4;
   localparam int unsigned SHAPE_64X64 = 5;
-  localparam int unsigned SHAPE_128X64 = 6;
 
   function automatic int unsigned shape_depth(input int unsigned shape);
     case (shape)
@@ -16,8 +15,7 @@ package edg_ram_asap7_pkg;
       SHAPE_2048X39: return 2048;
       SHAPE_256X32: return 256;
       SHAPE_32X46: return 32;
-      SHAPE_64X64: return 64;
-      default: return 128;
+      default: return 64;
     endcase
   endfunction
 
@@ -40,8 +38,7 @@ package edg_ram_asap7_pkg;
       SHAPE_2048X39: return 64'd20330 * 64'd166600;
       SHAPE_256X32: return 64'd8360 * 64'd42000;
       SHAPE_32X46: return 64'd6080 * 64'd16800;
-      SHAPE_64X64: return 64'd8360 * 64'd28000;
-      default: return 64'd8360 * 64'd33600;
+      default: return 64'd8360 * 64'd28000;
     endcase
   endfunction
 

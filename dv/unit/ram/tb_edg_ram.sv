@@ -226,7 +226,7 @@ module tb_edg_ram;
 
   // footprints in square nm, the SIZE of each macro in the ASAP7 platform's LEF
   localparam int unsigned SINGLE_PORT_SHAPES = 4;
-  localparam int unsigned DUAL_PORT_SHAPES = 3;
+  localparam int unsigned DUAL_PORT_SHAPES = 2;
   shape_t single_port_shapes[SINGLE_PORT_SHAPES] = '{
       '{"fakeram7_64x256", 64, 256, 64'd33250 * 64'd46800},
       '{"fakeram7_256x256", 256, 256, 64'd33250 * 64'd84000},
@@ -235,8 +235,7 @@ module tb_edg_ram;
   };
   shape_t dual_port_shapes[DUAL_PORT_SHAPES] = '{
       '{"fakeregfile_32x46", 32, 46, 64'd6080 * 64'd16800},
-      '{"fakeregfile_64x64", 64, 64, 64'd8360 * 64'd28000},
-      '{"fakeregfile_128x64", 128, 64, 64'd8360 * 64'd33600}
+      '{"fakeregfile_64x64", 64, 64, 64'd8360 * 64'd28000}
   };
   int shape_uses[string];
 

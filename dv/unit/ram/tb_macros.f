@@ -3,7 +3,6 @@ syn/macro_models/fakeram7_2048x39.sv
 syn/macro_models/fakeram7_256x256.sv
 syn/macro_models/fakeram7_256x32.sv
 syn/macro_models/fakeram7_64x256.sv
-syn/macro_models/fakeregfile_128x64.sv
 syn/macro_models/fakeregfile_32x46.sv
 syn/macro_models/fakeregfile_64x64.sv
 rtl/common/edg_ram_asap7_pkg.sv
