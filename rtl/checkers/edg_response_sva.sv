@@ -165,6 +165,91 @@ module edg_response_sva
   assert property (response_ingress_release_o.valid |->
       answering_q[response_ingress_release_o.tag]);
 
+  // Each channel's staged items are kept in push order. An item popped with a send leaves the
+  // port in the next cycle unless the host has just become fatal, so a snoop leaves once with
+  // the fields it was staged with and a response with its tag.
+  typedef struct packed {
+    logic                    snoop;
+    rsp_opcode_e             opcode;
+    logic [TAG_W-1:0]        tag;
+    logic [HOST_LINE_W-1:0]  line;
+    logic [TRACKER_ID_W-1:0] entry;
+    snoop_answer_t           answer;
+  } staged_item_t;
+
+  localparam int unsigned ITEMS = STAGING_DEPTH + 1;
+
+  staged_item_t [NUM_CHANNELS-1:0] popped_item;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_items
+    staged_item_t items_q[ITEMS];
+    int unsigned count_q;
+    int unsigned kept;
+    logic popping;
+    staged_item_t pushed_item;
+
+    assign pushed_item = '{
+        snoop: snoop_opcode(tracker_response_i[c].opcode),
+        opcode: tracker_response_i[c].opcode,
+        tag: tracker_response_i[c].tag,
+        line: tracker_response_i[c].line,
+        entry: tracker_response_i[c].snoop_entry,
+        answer: tracker_response_i[c].answer
+    };
+    assign popped_item[c] = items_q[0];
+    assign popping = stage_pop[c] && (count_q != 0);
+    assign kept = count_q - 32'(popping);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= 0;
+      end else begin
+        if (popping) begin
+          for (int unsigned i = 0; i + 1 < ITEMS; i++) items_q[i] <= items_q[i+1];
+        end
+        if (stage_push[c] && (kept < ITEMS)) items_q[kept] <= pushed_item;
+        count_q <= kept + 32'(stage_push[c]);
+      end
+    end
+  end
+
+  // the item moving to the port register
+  logic moved_q;
+  logic moved_sent_q;
+  logic [CHANNEL_ID_W-1:0] moved_channel_q;
+  staged_item_t moved_item_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moved_q <= 1'b0;
+      moved_sent_q <= 1'b0;
+    end else begin
+      moved_q <= |stage_pop;
+      moved_sent_q <= send;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (stage_pop[c]) begin
+          moved_channel_q <= CHANNEL_ID_W'(c);
+          moved_item_q <= popped_item[c];
+        end
+      end
+    end
+  end
+
+  a_staged_snoop_leaves :
+  assert property (moved_q && moved_sent_q && moved_item_q.snoop && ingress_active_i |->
+      port_snoop && (pool_host_rsp_opcode_o == moved_item_q.opcode) &&
+      (pool_host_rsp_snoop_id_o == {moved_channel_q, moved_item_q.entry}) &&
+      (pool_host_rsp_line_o == moved_item_q.line) &&
+      (response_ingress_snoop_o.answer == moved_item_q.answer));
+  a_staged_response_leaves :
+  assert property (moved_q && moved_sent_q && !moved_item_q.snoop && ingress_active_i |->
+      pool_host_rsp_valid_o && !port_snoop && (pool_host_rsp_tag_o == moved_item_q.tag));
+  a_staged_snoop_dropped_fatal :
+  assert property (moved_q && moved_item_q.snoop && !port_snoop |->
+      ingress_fatal_i || $past(ingress_fatal_i));
+  a_snoop_was_staged :
+  assert property (port_snoop |-> moved_q && moved_sent_q && moved_item_q.snoop);
+
   // an overflow report always follows a credit pulse, also in the first cycle after reset
   a_overflow_after_pulse :
   assert property (response_ingress_credit_overflow_o |-> $past(host_pool_rsp_credit_i));
