@@ -29,7 +29,7 @@ set cell_libs [list \
     $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
     $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
     $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macros {fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeregfile_128x64
+set macros {fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256
     fakeregfile_32x46 fakeregfile_64x64}
 
 # The macro libraries are in ns and pF. They are read after the cells so that
