@@ -1,15 +1,19 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
-prove: depth 12
+bmc: mode bmc
+bmc: depth 10
 cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+prove: abc pdr
+bmc: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang --top edg_replay_harness edg_pkg.sv edg_fifo.sv edg_rr_arbiter.sv edg_ingress_queue.sv edg_arbiter_inflight.sv edg_arbiter_capture.sv edg_arbiter_dwrr.sv edg_arbiter.sv edg_replay_unpack.sv edg_replay_sequencer.sv edg_replay_harness.sv edg_replay_gate.sv edg_replay_progress.sv
