@@ -1029,7 +1029,7 @@ Formal proofs
 =============
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at the formal
-build's sizes (two hosts, four trackers), each over a harness that leaves the
+build's sizes (two hosts, four trackers, filters of two sets of two ways), each over a harness that leaves the
 unit's inputs free but for the assumptions that the specification gives for
 its interfaces. Each property is also a concurrent assertion in the bound
 checker of its unit, which runs in every simulator test. ``dv/formal/run_formal.py``
@@ -1084,10 +1084,45 @@ that the runner cannot read fails the target.
        closed without a record for more than 3 cycles while the log offers a
        line, and once a record is presented an eviction is granted only for
        the victim that the record names
-     - k-induction, unbounded (k = 12), with COHERENT 1, coherent heads, and
-       victim slots, victim offers and walk steps free; cover of depth 12
+     - PDR, unbounded, with COHERENT 1, coherent heads, and victim slots,
+       victim offers and walk steps free; a bounded search of depth 10
+       supplies counterexamples; cover of depth 12
      - gate_shut, timeout_stuck, done_gate_kept, evict_gate_open an eviction
        granted for a victim that the record does not name
+   * - ownership
+     - in the set RAM and the victim buffer of one channel's filter an owned
+       line has exactly one holder, a set holds a line in one way at most, and
+       a line is never in a way and in the buffer at once; for a free watched
+       line, what F2 reads of it, the plan of each of its lookups and the
+       sequential state equal the outcome table applied one commit at a time,
+       and that state never has an owner and another holder
+     - state form unbounded, k-induction at depth 2 over every line value;
+       watched line bounded, depth 11, with lines of a small range (see
+       below); cover of depth 14
+     - rdo_keeps_holders an RDO that keeps the other holders, f3_forward_off
+       the forwarding of the set word from F3 turned off, victim_owned_kept a
+       victim-buffer update that keeps the owned bit when a reader is added
+   * - snoop
+     - every snoop at the port is taken back by at most one answer, delivered
+       to the tracker entry that waits for it with the kind that the snoop
+       expects, or is counted as answered when its host becomes fatal; an
+       answer of the right kind to an outstanding snoop is delivered in the
+       next cycle, one that names no outstanding snoop makes the host fatal
+       with cause 8 and one of the wrong kind with cause 9; a tracker entry
+       waits for a host exactly while a snoop that its plan sent there is
+       neither answered nor counted, and loads its own command only when no
+       host owes it an answer; a snoop pushed by the tracker leaves its host
+       port at most once, with its opcode, snoop ID, line and answer fields,
+       and never after its host has become fatal; the responses and snoops of
+       one (channel, host) pair leave in the order in which they became ready
+     - PDR, unbounded, for one host's ingress with a free host and a free
+       snoop source, and for one channel's tracker snoop side with a free
+       answer source; a bounded search of depth 10 for the ready lists and
+       the response return of two channels and two hosts, which also gives
+       the counterexamples of all three parts; cover of depth 16
+     - answer_twice, cleared_at_send, kind_unchecked, flush_kept a fatal
+       host's snoops left outstanding, fatal_not_counted, pending_at_push,
+       snoop_kept, staged_twice, snoop_lost, mark_ignored
 
 Each task of the tag proof follows the requests of one host. The other
 host's ingress is replaced by a free driver that only keeps opcodes legal, so
@@ -1102,16 +1137,130 @@ use both real ingress units. The cover run reaches all eleven covers of the
 harness, a read answered with DATA and a write answered with CMP among them,
 by step 22.
 
-With the filter in the design, the proofs cover the rest of the block around
-coherent sharing but not coherent sharing itself. The tag proof runs without
-the filter, so snoop answers on the request lane, the answer checks, fatal
-walks and the snoop-held end of clearing are outside it. The order proof keeps
-the snoop sequencer idle, so coherent commits, evictions, snoops and owner
+The tag, order, wait and replay proofs run with the filter in the design but
+leave coherent sharing to the ownership and snoop proofs. The tag proof runs
+without the filter, so snoop answers on the request lane, the answer checks,
+fatal walks and the snoop-held end of clearing are outside it. The order proof
+keeps the snoop sequencer idle, so coherent commits, evictions, snoops and owner
 slots are outside it, and its lemmas name the sequencer's internal registers.
-The replay proof's filter stand-in makes only start walks that end at once
-and fatal walks, and its gate check reads the arbiter's own victim-slot and
-walk-step terms. The replay proof takes about 260 s with coherent heads, against
-28 s without them.
+The replay proof's filter stand-in makes only start walks that end at once and
+fatal walks, and its gate check reads the arbiter's own victim-slot and
+walk-step terms. The replay proof runs PDR, which needs about 80 to 95 s of
+processor time with coherent heads, where k-induction at k = 12 took about
+250 s. The witness converter stops with an error on every ABC trace of the
+replay harness, so the replay proof has its own bounded search for the planted
+faults, whose depth of 10 exceeds the deepest of them (step 6).
+
+The inductions of the tag, order and wait proofs stay with Bitwuzla. The tag
+proof's single induction step took longer with Yices and Boolector, and PDR
+was far slower on the tag, order and wait proofs, whose lemmas already make
+k-induction close at a small depth while PDR has to find its own invariant
+for each assertion.
+
+The ownership proof drives one filter (FILTER_SETS 2, FILTER_WAYS 2,
+NUM_HOSTS 2, two channels) from free grants, fatal hosts, walk starts,
+completions and reverse-map writes. Its assumptions are those of the
+interfaces: no grant while the sets are cleared after reset, requests from RD
+to EVC only, no grant in the cycle that a walk step has asked for, an RDS or
+RDO only while its host has a free victim slot, an eviction only of the line
+that the buffer offers, a completion of exactly one eviction in flight, and a
+walk of each source only once the last one of that source is done.
+
+The state form (one holder for an owned line, one place for every line) is
+proved unbounded by the ``prove`` task, which leaves the watched-line
+reference out and puts no limit on the line values. Its k-induction closes at
+depth 2 with lemmas, which are assertions of the harness proved with the
+property:
+
+* nothing is in flight, and every slot is free, while the sets are cleared;
+* a walk step is asked for every other cycle, only in the step phase, and
+  never after the last set has ended, so the walk's set is the same in F1 and
+  F2;
+* the set word in F2 equals the set RAM after the write of the op in F3;
+* the victim hits of a commit in F2 are exactly the victim slots of its line;
+* a commit in F2 holds a slot exactly when it is an RDS or RDO, and an
+  eviction holds none;
+* every slot held by a lookup in F1, F2 or F3 is reserved, and no two lookups
+  hold one slot;
+* the victim order lists distinct victims, the offer is valid exactly when it
+  is not empty, and the slot of an eviction in F2 or F3 is a victim that is no
+  longer listed.
+
+The watched line is followed by a reference that applies the outcome table,
+with the rules for fatal hosts, in lookup order. The reference leaves snoops
+to a fatal holder that does not own out of the plan and keeps the snoop of a
+fatal owner in it, as the filter plans them. It takes two decisions from the
+filter: which line a miss into a full set makes a victim, and which
+qualifying line a walk step takes. It checks that such a victim is the line
+in the named set and qualifies for the walk, and that a step which finds the
+watched line qualifying takes some victim. The replacement pointer and the
+walk's order are therefore not proved here, and are left to the filter
+bench. The reference is checked by the ``bmc`` task only, at depth 11 from
+reset, which covers a miss into a full set, the victim's eviction and a walk
+step but not a thrash of both sets. It draws every line from 16 values (the
+set bit, two tag bits and the lowest extent bit free), which is more lines
+than a set and the buffer hold together. k-induction with the lemmas above
+fails on the reference (``a_evicted_from_buffer``), which would need lemmas
+that tie the reference's state to the filter's. The planted faults run on
+the ``bmc`` task.
+
+The same state properties are concurrent assertions in the filter's bound
+checker (``a_way_written_once``, ``a_victim_one_owner``, ``a_victim_once`` and
+``a_way_not_victim``, beside ``a_way_written`` and ``a_line_in_one_place``),
+so they run in the filter bench and in every top-level test. Two of the
+lemmas are there as well (``a_hit_is_victims`` and ``a_victim_order``), beside
+``a_insert_reserved``, ``a_evict_victim`` and ``a_release_reserved``.
+
+The snoop proof has three parts, which meet at the tracker's snoop push and
+at the host port. The port part runs the real ingress of one host with its
+queues, write-data banks and error queue left free, so requests can make the
+host fatal for any cause in any cycle. Snoops are sent with any ID of the
+build that does not await an answer, and the host sends any message in any
+cycle. The tracker part runs the snoop side of one channel with the owner
+slots, and takes as given that each coherent commit is planned once after
+its grant and before it reaches the issue register, that an entry is granted
+again only after every answer, and that an answer comes once for a snoop
+pushed to its host.
+
+The link part runs the ready lists of two channels and the response return
+with the staging FIFOs and port registers of two hosts (TRACKERS 4). It
+takes the tracker part's results as given: a snoop is pushed only with room
+in its snoop queue, to a host that is not fatal, and again for the same
+entry and host only after its answer or after the host has become fatal.
+The fatal and active flags of each host are free under the rules of the
+ingress. A host stops being active only by becoming fatal, and a fatal host
+restarts only once every response tag is released and no snoop to it is
+held in a snoop queue, a move stage or staging. The walk is taken as done at
+once, which lets a restart come as early as possible. The part shows that a
+snoop leaves a port only with an ID pushed to that host and not yet sent,
+and that a fatal host is sent none of the snoops pushed before its fatal
+cycle. Because the tracker counts a snoop as answered on the same fatal
+flag, the snoop that is dropped is the one that is counted. The tracker
+part's assumption on answers follows from this part and the port part, and
+so does the port part's assumption on the IDs that are sent. A watched item
+of one stream (a response or a snoop, chosen as it becomes ready) leaves
+after every item of its stream that became ready before it and before every
+later one. A snoop becomes ready behind the responses of its own cycle. The
+harness gives the responses of each channel tags that carry the channel, so
+a response's stream can be seen at the port.
+
+The link part is a bounded search of depth 10, which covers a snoop that
+becomes ready behind a response and leaves the port behind it. PDR had not
+closed this part after 20 minutes. Its invariant would have to relate the
+per-stream counts of the harness to the lengths of the ready lists, snoop
+queues and staging FIFOs. No liveness is shown, so a snoop that is never
+moved for lack of staging credits or host response credits is not found
+here. A host that never answers is only caught by the snoop timeout
+(cause 10), which, like the fatal walk, is outside the proof.
+
+On a loaded machine the port part takes up to 17 s, the tracker part up to
+6 s, the bounded search up to 90 s and the cover up to 60 s. The same
+properties are concurrent assertions in the bound checkers of the ingress
+(an answer checker bound to ``edg_ingress``), of the tracker snoop side and of the response return. The response checker
+keeps each channel's staged items in push order and checks that an item
+moved to the port register leaves the port in the next cycle with the same
+fields, or is dropped only when the host is fatal. The ready lists' own
+order is checked by the ready list checker.
 
 The wait proof found a fault in the arbiter: a turn holder whose deficit was
 cleared while first-class grants held the pointer still could start a fresh
@@ -1125,7 +1274,7 @@ Coverage
 ``make coverage`` builds the top-level testbench in Verilator with line, branch
 and user coverage, once for the large build and once for the small build, and
 runs every run of ``dv/tests/list.txt`` and ``dv/tests/other_build.txt`` on the
-build it names. Each run starts from a random state with the bound checkers and
+build it names, apart from the figure runs of Runs outside coverage. Each run starts from a random state with the bound checkers and
 their assertions compiled in, as under ``make test``. A failed run fails the
 target unless it is listed in ``dv/tests/known_failures.txt``, and the report is
 written all the same. The coverage data of all runs of both builds is merged,
@@ -1434,6 +1583,53 @@ table and a replay start walk that takes a step.
      - ring lines formed in consecutive cycles
      - ``rtl/checkers/edg_trace_logger_sva.sv``
 
+Runs outside coverage
+---------------------
+
+The runs named in ``dv/tests/outside_coverage.txt`` measure the figures of the
+documents. Their coverage runs reached no line, branch arm, cover property or
+covergroup bin that the other runs of the same build missed, and together they
+took 18% of the processor time of all coverage runs. They are left out of
+``make coverage`` and still run in the simulator under ``make test``, where each
+figure is checked. The runner refuses a line of the file that names no run of
+the test lists. A point that only one of these runs would reach shows as a miss
+in the report, and the run must then be taken off the file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Builds
+     - Figure
+   * - trace_logging_cost
+     - both
+     - the cost of lossless and of window-triggered capture (DR10)
+   * - fairness_unequal_weights
+     - both
+     - weighted shares with unequal weights (DR9)
+   * - fairness_no_ceiling
+     - large
+     - weighted shares where no host ceiling binds (DR9)
+   * - isolation_p99
+     - large
+     - p99 read latency with seven aggressors (DR8)
+   * - isolation_one_channel
+     - large
+     - p99 read latency with every aggressor on one channel (DR13)
+   * - utilization_uniform
+     - large
+     - data beat use under uniform saturating traffic (DR8)
+   * - single_host_rate
+     - both
+     - one host alone at full rate against its ceiling (DR22)
+   * - read_latency
+     - both
+     - read latency through the block
+   * - coherent_figures
+     - both
+     - RDS hit rate, RDO transfer latency and the miss rate into full sets
+
 Mutants
 =======
 
@@ -1443,14 +1639,74 @@ Mutants
 copy of the repository, never in the design. The runner finds the line by its text when
 edits above it have moved it, applies the change and runs the row's bench there. A
 mutant is killed when the bench fails. The target fails on a mutant that survives, on a
-line whose text is gone and on a copy that does not build.
+line whose text is gone and on a copy that does not build. Every bench named in the table
+also runs once on the unchanged copy, and the target fails when one of those runs fails,
+because a kill then shows nothing.
 
-The table has 63 rows, M01 to M65 without M21 and M23, of which 37 change control and 26
-change data. M54 to M65 were drawn for the units of coherent sharing, with the commands
-given in the table's header. M55 was first drawn on a priority search for the owner of a
-line, where a search for the highest holder survived because an owned line has a single
-holder. The search became an OR of the holders' numbers, and M55 was moved onto its
-condition.
+The table has 70 rows, M01 to M72 without M21 and M23, of which 41 change control and 29
+change data. M54 to M72 were drawn for the units of coherent sharing, with the commands
+given in the table's header. A later draw passes over the lines that earlier rows hold,
+so that it adds rows to a file that already has some. M55 was first drawn on a priority
+search for the owner of a line, where a search for the highest holder survived because
+an owned line has a single holder. The search became an OR of the holders' numbers, and
+M55 was moved onto its condition. M62 was drawn on the slot read that holds back the issue
+of a command. That read became a register loaded from the host pick, and M62 now drops the
+inversion of the register.
+
+M66 to M72 were drawn with these commands, in this order:
+
+.. code-block:: text
+
+   python3 dv/mutants/draw_mutants.py --count 2 --unit filter 'test-unit UNIT=filter' rtl/edg_filter_victims.sv
+   python3 dv/mutants/draw_mutants.py --count 1 --unit extent_table 'test-unit UNIT=extent_table' rtl/edg_extent_reverse.sv
+   python3 dv/mutants/draw_mutants.py --count 1 --unit filter 'test-unit UNIT=filter' rtl/edg_filter_walk.sv
+   python3 dv/mutants/draw_mutants.py --count 1 --unit ingress 'test-unit UNIT=ingress' rtl/edg_ingress_snoop.sv
+   python3 dv/mutants/draw_mutants.py --count 2 --unit tracker 'test-unit UNIT=tracker' rtl/edg_tracker_slots.sv
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 8 48 8
+
+   * - Mutant
+     - Line
+     - Kind
+     - Change
+     - Bench
+   * - M66
+     - ``rtl/edg_filter_victims.sv`` 243
+     - control
+     - ``insert_slot_f3 == slot_t'(s)`` becomes ``!=`` in the condition of a victim insert
+     - filter
+   * - M67
+     - ``rtl/edg_filter_victims.sv`` 204
+     - data
+     - ``busy_extent_o = 1'b0;`` becomes ``1'b1``
+     - filter
+   * - M68
+     - ``rtl/edg_extent_reverse.sv`` 76
+     - data
+     - ``ram_enable = 1'b1;`` in the clear of the reverse map becomes ``1'b0``
+     - extent_table
+   * - M69
+     - ``rtl/edg_filter_walk.sv`` 163
+     - control
+     - ``if (kept < DEPTH)`` becomes ``<=`` in the walk queue
+     - filter
+   * - M70
+     - ``rtl/edg_ingress_snoop.sv`` 143
+     - control
+     - ``set_i.valid && !flush_i`` becomes ``||`` in the set of an outstanding snoop
+     - ingress
+   * - M71
+     - ``rtl/edg_tracker_slots.sv`` 125
+     - control
+     - ``if (release_hit[e]) held_q[e] <= 1'b0;`` sets the held bit instead
+     - tracker
+   * - M72
+     - ``rtl/edg_tracker_slots.sv`` 116
+     - data
+     - ``wait_q[e] <= 1'b0;`` on a commit grant becomes ``1'b1``
+     - tracker
 
 .. list-table::
    :header-rows: 1
@@ -1460,11 +1716,11 @@ condition.
      - Mutants
      - Modules
    * - ingress
-     - M01 to M04, M63, M64
+     - M01 to M04, M63, M64, M70
      - edg_ingress, edg_ingress_snoop
    * - extent_table
-     - M05 to M07
-     - edg_extent_table
+     - M05 to M07, M68
+     - edg_extent_table, edg_extent_reverse
    * - qos
      - M08 to M10
      - edg_qos
@@ -1478,8 +1734,9 @@ condition.
      - M18 to M20, M31, M53
      - edg_hazard_list, edg_hazard
    * - tracker
-     - M22, M24 to M26, M51, M52, M60 to M62
-     - edg_tracker_complete, edg_tracker_queue, edg_tracker_issue, edg_tracker_snoop
+     - M22, M24 to M26, M51, M52, M60 to M62, M71, M72
+     - edg_tracker_complete, edg_tracker_queue, edg_tracker_issue, edg_tracker_snoop,
+       edg_tracker_slots
    * - response
      - M27 to M30
      - edg_response_host
@@ -1493,12 +1750,12 @@ condition.
      - M44 to M47
      - edg_trace_pack, edg_trace_ring
    * - filter
-     - M54 to M59
-     - edg_filter, edg_filter_walk
+     - M54 to M59, M66, M67, M69
+     - edg_filter, edg_filter_victims, edg_filter_walk
 
 A mutant listed in ``dv/mutants/survivors.tsv`` is not run. It is either proved
 equivalent to the design, with the command of its proof, or waived with its reason,
-and at most two may be waived. Three are listed, so the other 60 must be killed.
+and at most two may be waived. Four are listed, so the other 66 must be killed.
 
 .. list-table::
    :header-rows: 1
@@ -1522,3 +1779,9 @@ and at most two may be waived. Three are listed, so the other 60 must be killed.
      - waived
      - The same load enable on the R side. The read-data buffer write and every completion
        use the captured valid bit.
+   * - M69
+     - equivalent
+     - The guard of a write into the walk queue lets the index reach DEPTH, one past the
+       last element, and a write past the end of an unpacked array has no effect.
+       ``dv/mutants/prove_equivalent.py`` proved it equivalent with eqy on the walk unit at
+       two hosts and two filter sets (PASS, 157 partitions).
