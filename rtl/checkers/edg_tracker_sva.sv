@@ -696,7 +696,19 @@ module edg_tracker_snoop_sva
   // the host is fatal, which counts it as answered. The entry waits exactly for those.
   logic [NUM_HOSTS-1:0][TRACKERS-1:0] owed_q;
   logic [NUM_HOSTS-1:0][TRACKERS-1:0] sent_q;
+  logic [NUM_HOSTS-1:0][TRACKERS-1:0] answer_hit;
+  logic [NUM_HOSTS-1:0][TRACKERS-1:0] plan_hit;
   logic [TRACKERS-1:0] owing;
+
+  // an entry number past the last entry shifts the bit out, so it names no entry
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      answer_hit[h] = ingress_tracker_answer_i[h].valid ?
+          TRACKERS'(1) << ingress_tracker_answer_i[h].entry : '0;
+      plan_hit[h] = filter_tracker_plan_i.valid && filter_tracker_plan_i.snoop[h] != SNOOP_NONE ?
+          TRACKERS'(1) << filter_tracker_plan_i.entry : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -704,23 +716,10 @@ module edg_tracker_snoop_sva
       sent_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-        for (int unsigned e = 0; e < TRACKERS; e++) begin
-          if (ingress_tracker_fatal_i[h] || grant_hit[e]) begin
-            owed_q[h][e] <= 1'b0;
-            sent_q[h][e] <= 1'b0;
-          end else begin
-            if (ingress_tracker_answer_i[h].valid &&
-                ingress_tracker_answer_i[h].entry == TRACKER_ID_W'(e)) begin
-              owed_q[h][e] <= 1'b0;
-              sent_q[h][e] <= 1'b0;
-            end
-            if (filter_tracker_plan_i.valid && filter_tracker_plan_i.entry == TRACKER_ID_W'(e) &&
-                filter_tracker_plan_i.snoop[h] != SNOOP_NONE) begin
-              owed_q[h][e] <= 1'b1;
-            end
-            if (push_hit[h][e]) sent_q[h][e] <= 1'b1;
-          end
-        end
+        owed_q[h] <= ingress_tracker_fatal_i[h] ? '0 :
+            ((owed_q[h] & ~answer_hit[h]) | plan_hit[h]) & ~grant_hit;
+        sent_q[h] <= ingress_tracker_fatal_i[h] ? '0 :
+            ((sent_q[h] & ~answer_hit[h]) | push_hit[h]) & ~grant_hit;
       end
     end
   end
