@@ -75,11 +75,29 @@ def snapshot(work):
     return tree
 
 
-def run_one(row, args):
-    copy = pathlib.Path(args.work) / row["id"]
+def fresh_copy(name, args):
+    copy = pathlib.Path(args.work) / name
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(args.tree, copy)
+    return copy
+
+
+def run_test(copy, test, log_name, args):
+    """The test in the copy; returns its exit status (None on a time-out) and its output."""
+    # JOBS tells the copy's make how many runs share the cores; the copy's make stays off the job
+    # server, whose slot this runner holds for it
+    command = f"make -s {test} BUILD_DIR=build JOBS={args.jobs}"
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    log = copy / log_name
+    log.write_text("")
+    status, _, _ = execute(command, log, args.timeout, cwd=copy, env=environment)
+    return status, log.read_text(errors="replace")
+
+
+def run_one(row, args):
+    copy = fresh_copy(row["id"], args)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
@@ -87,15 +105,7 @@ def run_one(row, args):
         return row, "line gone", ""
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    # JOBS tells the copy's make how many runs share the cores; the copy's make stays off the job
-    # server, whose slot this runner holds for it
-    command = f"make -s {row['test']} BUILD_DIR=build JOBS={args.jobs}"
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    log = copy / "mutant.log"
-    log.write_text("")
-    status, _, _ = execute(command, log, args.timeout, cwd=copy, env=environment)
-    output = log.read_text(errors="replace")
+    status, output = run_test(copy, row["test"], "mutant.log", args)
     if status is None:
         return row, "timed out", output
     if status == 0:
@@ -108,18 +118,10 @@ def run_one(row, args):
 
 def run_baseline(index, test, args):
     """The row's test on the copy as it is, which must pass for any kill to count."""
-    copy = pathlib.Path(args.work) / f"baseline{index}"
-    if copy.exists():
-        shutil.rmtree(copy)
-    shutil.copytree(args.tree, copy)
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    log = copy / "baseline.log"
-    log.write_text("")
-    status, _, _ = execute(f"make -s {test} BUILD_DIR=build JOBS={args.jobs}", log, args.timeout,
-                           cwd=copy, env=environment)
+    copy = fresh_copy(f"baseline{index}", args)
+    status, output = run_test(copy, test, "baseline.log", args)
     verdict = "timed out" if status is None else "passed" if status == 0 else "failed"
-    return dict(id="base", file=str(copy), line=0, test=test), verdict, log.read_text(errors="replace")
+    return dict(id="base", file=str(copy), line=0, test=test), verdict, output
 
 
 def main():
