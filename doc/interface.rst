@@ -238,7 +238,7 @@ Response credits arrive as pulses on ``host_pool_rsp_credit_i``, and a credit pu
 Tags and outstanding requests
 -----------------------------
 
-A tag is busy from the cycle after its request is at the port up to the cycle before its response leaves the port, so a request in the same cycle as that response may already reuse it. A request with a busy tag makes the host fatal. The outstanding count is the number of busy tags, with the same timing. It is at most 128, and a request that would make it 129 makes the host fatal. A discarded message (see Fatal conditions) takes no tag. Answers and snoops carry no tag and are not counted as outstanding.
+A tag is busy from the cycle after its request is at the port up to the cycle before its response leaves the port, so a request in the same cycle as that response may already reuse it. A request with a busy tag makes the host fatal. The outstanding count, and STATUS.outstanding, follow the busy tags one cycle late. It is at most 128, and a request that would make it 129 makes the host fatal. A discarded message (see Fatal conditions) takes no tag. Answers and snoops carry no tag and are not counted as outstanding.
 
 Port activation
 ---------------
@@ -486,7 +486,8 @@ After the fatal cycle:
 * pool_host_active_o falls no later than the second cycle after the fatal cycle, and credit pulses and responses appear only while it is still high
 * every response of the host that has not left the port when active falls, ERR from the error queue included, is dropped without spending a response credit, and its tag is released internally, so the outstanding count falls to zero
 * no further snoop leaves for the host, and every snoop to it that has not been answered counts as answered (see Fatal hosts)
-* the host STATUS shows fatal and the cause, the host's bit in STATUS.fatal_hosts is set and IRQ HOST_FATAL is raised.
+* the host STATUS shows fatal and the cause (and clearing), and STATUS.fatal_hosts the host's bit, no later than the second cycle after the fatal cycle
+* IRQ HOST_FATAL is raised.
 
 Requests processed before the fatal cycle go through decode and, if mapped, commit and complete at memory in order with every other request to their lines, so shared data stays consistent. Their commits on coherent extents follow Fatal hosts. Only the responses that left the port while active was still high are answered. Other hosts are unaffected. A later cause while the port is fatal changes nothing.
 
@@ -513,16 +514,16 @@ Writes honour PSTRB byte by byte. A byte whose strobe is clear keeps its value i
 
 The Access column of the register tables uses these terms.
 
-================  ===============================================================================
+================  ====================================================================================================================================================================================================
 Access            Meaning
-================  ===============================================================================
+================  ====================================================================================================================================================================================================
 RW                read and write
 RW shadowed       read and write through a pending copy, applied by COMMIT (see below)
 RO                read only
 W1C               read, and a write of 1 clears the bit
-WO                write-only pulse, a write acts once in the cycle after its access phase, reads 0
+WO                write-only pulse that reads 0 and acts once in the cycle after its access phase. A read whose setup phase is the cycle after the access phase may not yet see its effect, and every later read does.
 RO, write clears  read only, and any write clears every field of the register
-================  ===============================================================================
+================  ====================================================================================================================================================================================================
 
 Fields marked shadowed are written into a pending copy, which a read returns. A write of 1 to COMMIT bit 0 copies every pending field of every register to the active configuration, which changes as a whole one cycle after the COMMIT write. The rate buckets, the tracker shared pool, the response timeout and the snoop timeout take their values through registers of their own, so they apply a new value up to four cycles later than the active copy changes. Requests already captured are not affected. Pending and active copies both reset to the reset value.
 
@@ -578,7 +579,7 @@ The BUILD value is 0x2002C048 in the large build, 0x08024012 in the small build 
 Time base
 ---------
 
-The time base is a 48-bit counter that starts at 0 after reset and counts up by one every cycle, wrapping from 2^48 - 1 to 0. A read of TIME_LO returns time bits [31:0] and latches bits [47:32], both from its setup phase, and the next read of TIME_HI returns the latched bits. A write to TIME_HI sets a pending upper half (reset 0), which is never read back. A write to TIME_LO loads the time base with the pending upper half and the written data (a byte with a clear strobe takes the current time), so the time base reads that value in the cycle after the access phase and counts up from there. The arrival timestamp of a request is the time base in cycle I1.
+The time base is a 48-bit counter that starts at 0 after reset and counts up by one every cycle, wrapping from 2^48 - 1 to 0. A read of TIME_LO returns time bits [31:0] and latches bits [47:32], both from its setup phase, and the next read of TIME_HI returns the latched bits. A write to TIME_HI sets a pending upper half (reset 0), which is never read back. A write to TIME_LO loads the time base with the pending upper half and the written data (a byte with a clear strobe takes the time base of the access phase), so the time base reads that value in the cycle after the access phase and counts up from there. The arrival timestamp of a request is the time base in cycle I1.
 
 Host registers
 --------------
