@@ -438,7 +438,7 @@ Each channel has TRACKERS entries. Every host has a reserve and a cap (TRACKER r
 
 * the host may take an entry only when used[h] < reserve[h], or when used[h] < cap[h] and borrowed < shared.
 
-The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is TRACKERS / (2 x NUM_HOSTS) and the reset cap is TRACKERS. Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or its cap if that is lower.
+The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is TRACKERS / (2 x NUM_HOSTS) and the reset cap is TRACKERS. Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or the larger of its cap and its reserve if that is lower.
 
 Weighted share
 --------------
@@ -595,7 +595,7 @@ Offset      Register     Bits     Field        Access            Reset          
 +0x0C       MAX_DEPTH    [15:0]   depth        RW shadowed       64                          max bucket depth in lines
 +0x10       MIN_DEPTH    [15:0]   depth        RW shadowed       16                          min bucket depth in lines, every channel
 +0x14       TRACKER      [8:0]    reserve      RW shadowed       TRACKERS / (2 x NUM_HOSTS)  tracker entries reserved per channel
-\                        [24:16]  cap          RW shadowed       TRACKERS                    tracker entries at most per channel
+\                        [24:16]  cap          RW shadowed       TRACKERS                    the host borrows no shared entry while it holds this many (its reserve stays available)
 +0x18       CREDITS      [4:0]    read         RW shadowed       16                          read allowance, 1 to 16
 \                        [12:8]   write        RW shadowed       16                          write allowance, 1 to 16
 +0x1C       STATUS       [0]      fatal        RO                0                           the port is fatal
@@ -636,17 +636,17 @@ Filter registers
 
 The filter block of channel c starts at 0x600 + 0x40 x c. Its counters wrap at 2^32, clear only in reset and count the evictions of start walks too.
 
-======  ===============  ======  =====  ======  =====  ================================================================================
+======  ===============  ======  =====  ======  =====  ======================================================================================================
 Offset  Register         Bits    Field  Access  Reset  Description
-======  ===============  ======  =====  ======  =====  ================================================================================
+======  ===============  ======  =====  ======  =====  ======================================================================================================
 +0x00   FILTER_LOOKUPS   [31:0]  count  RO      0      commits that looked the filter up, eviction commits included
 +0x04   FILTER_HITS      [31:0]  count  RO      0      commits of coherent requests whose line had a holder or was in the victim buffer
 +0x08   FILTER_VICTIMS   [31:0]  count  RO      0      lines moved to the victim buffer, by misses and by walks
 +0x0C   EVICTIONS        [31:0]  count  RO      0      eviction commits, poison evictions included
 +0x10   SNOOPS           [31:0]  count  RO      0      snoops sent at the port
-+0x14   OWNER_TRANSFERS  [31:0]  count  RO      0      answers with data taken
++0x14   OWNER_TRANSFERS  [31:0]  count  RO      0      answers with data taken into an owner slot (not the answer to a WR's SNP_INV, whose data is discarded)
 +0x18   POISONED_LINES   [31:0]  count  RO      0      poison writes made for a fatal owner
-======  ===============  ======  =====  ======  =====  ================================================================================
+======  ===============  ======  =====  ======  =====  ======================================================================================================
 
 Trace capture and replay
 ========================
@@ -693,7 +693,7 @@ window (3)     the time base is inside the window [TRACE_WINDOW_START, TRACE_WIN
 immediate (4)  no trigger is enabled, and capture starts in the arm cycle
 =============  ==================================================================================================================================================
 
-Host and range triggers are evaluated at decode, so a triggering request always passes the decode checks and is always logged. The window test is modular: time t is inside when (t - start) mod 2^48 < (end - start) mod 2^48, so a wrap of the time base inside a window is harmless, and a window whose start equals its end is empty.
+Host and range triggers are evaluated at decode, so a triggering request always passes the decode checks and is logged unless the capture stops before it commits. The window test is modular: time t is inside when (t - start) mod 2^48 < (end - start) mod 2^48, so a wrap of the time base inside a window is harmless, and a window whose start equals its end is empty.
 
 The start of a capture is a cut in arrival time. The cut is the arrival time of the triggering request for host and range triggers (the earliest arrival when several requests trigger in one cycle), the first time base value inside the window for the window trigger, and the time base in the arm cycle for an immediate start. When several triggers fire in one cycle, the cause recorded is the one whose cut is earliest, host before range before window on a tie. The start record carries the cut time. Arrival times are compared with the cut modulo 2^48 as well: a request is post-cut when (arrival - cut) mod 2^48 < 2^47.
 
