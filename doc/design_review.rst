@@ -268,4 +268,4 @@ The architecture plan was checked against concrete failing cases before design w
      - hang, false divergence
      - The walk of a coherent release waits until the replay has ended.
      - * dv/unit/filter testbench, case "release walk held while replay is active"
-       * no top-level test, because a coherent release is refused while replay is active (see the specification, Capture and replay), so the hold is reached only by a release accepted in the cycles before a replay start
+       * not reached at the top level, where no run releases a coherent extent while replay is active

@@ -1025,7 +1025,7 @@ Capture and replay
 
 Given the filter's state at the start, every snoop, victim and memory command follows from the commit sequence, because an answer carries data only when the filter says that the host owns the line. Both runs therefore start from an empty filter. The start drain of a capture walks every filter after the channel's last pre-cut commit and evicts every line (see Start), and a replay start does the same before its first record (see Replay). These evictions are not logged or matched, so a replay needs memory as the capture's start walk left it (see Replay). Every later eviction commit is logged and replayed in its logged place, and a replayed record matches only the head of the named host or the oldest victim.
 
-While capture runs or a channel replays, a commit that waits for answers or for the B of an earlier command of its own holds strict issue on its channel, and snoops and owner transfers then lower the channel's throughput. A capture in which a host became fatal or a coherent release ran cannot in general be replayed past that point, because their walks cannot be reproduced, and the replay then diverges or times out. A coherent release is refused while replay is active (see Coherent extents). The walk of a host that becomes fatal during replay makes victims that no record names, so the eviction requester cannot commit them under the replay gate. When the walk needs a slot that only their evictions would free, it pauses until the replay ends, and such a replay in general diverges or times out.
+While capture runs or a channel replays, a commit that waits for answers or for the B of an earlier command of its own holds strict issue on its channel, and snoops and owner transfers then lower the channel's throughput. A capture in which a host became fatal or a coherent release ran cannot in general be replayed past that point, because their walks cannot be reproduced, and the replay then diverges or times out. The walk of a host that becomes fatal during replay makes victims that no record names, so the eviction requester cannot commit them under the replay gate. When the walk needs a slot that only their evictions would free, it pauses until the replay ends, and such a replay in general diverges or times out.
 
 Builds without the filter
 -------------------------
