@@ -1972,7 +1972,9 @@ void edg_share_set(int host, double weight, double ceiling)
   share_ceiling[host] = ceiling;
 }
 
-void edg_share_solve(int hosts, double capacity)
+/* s[h] = min(ceiling[h], weight[h] x L) adding up to the capacity; returns L, or -1 when the
+   ceilings add up to less than the capacity and no L exists */
+double edg_share_solve(int hosts, double capacity)
 {
   int fixed[EDG_MAX_HOSTS] = {0};
   double remaining = capacity;
@@ -1982,11 +1984,11 @@ void edg_share_solve(int hosts, double capacity)
     for (int h = 0; h < hosts; h++)
       if (!fixed[h]) weight_sum += share_weight[h];
     if (weight_sum <= 0.0) break;
+    double level = remaining / weight_sum;
     int capped = 0;
     for (int h = 0; h < hosts; h++) {
       if (fixed[h]) continue;
-      double share = remaining * share_weight[h] / weight_sum;
-      if (share > share_ceiling[h]) {
+      if (share_weight[h] * level > share_ceiling[h]) {
         share_result[h] = share_ceiling[h];
         fixed[h] = 1;
         capped = 1;
@@ -1994,13 +1996,14 @@ void edg_share_solve(int hosts, double capacity)
     }
     if (!capped) {
       for (int h = 0; h < hosts; h++)
-        if (!fixed[h]) share_result[h] = remaining * share_weight[h] / weight_sum;
-      break;
+        if (!fixed[h]) share_result[h] = share_weight[h] * level;
+      return level;
     }
     remaining = capacity;
     for (int h = 0; h < hosts; h++)
       if (fixed[h]) remaining -= share_result[h];
   }
+  return -1.0;
 }
 
 double edg_share_get(int host) { return share_result[host]; }

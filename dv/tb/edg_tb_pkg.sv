@@ -249,7 +249,7 @@ package edg_tb_pkg;
     input real weight,
     input real ceiling
   );
-  import "DPI-C" function void edg_share_solve(
+  import "DPI-C" function real edg_share_solve(
     input int  hosts,
     input real capacity
   );

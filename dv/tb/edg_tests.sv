@@ -44,8 +44,11 @@ package edg_tests_pkg;
         "reset_mid_traffic":        reset_mid_traffic();
         "credit_shares":            credit_shares();
         "link_down_during_clear":   link_down_during_clear();
-        "fairness_unequal_weights": fairness(name, '{8, 4, 2, 2, 1, 1, 1, 1});
-        "fairness_no_ceiling":      fairness(name, '{1, 2, 1, 2, 1, 2, 1, 2});
+        "fairness_unequal_weights": fairness(name, 100, 500, '{8, 4, 2, 2, 1, 1, 1, 1});
+        "fairness_no_ceiling":      fairness(name, 100, 500, '{1, 2, 1, 2, 1, 2, 1, 2});
+        "fairness_read_only":       fairness(name, 100, 1000, '{8, 4, 2, 2, 1, 1, 1, 1});
+        "fairness_short_latency":   fairness(name, 40, 1000, '{8, 4, 2, 2, 1, 1, 1, 1});
+        "fairness_long_latency":    fairness(name, 150, 500, '{8, 4, 2, 2, 1, 1, 1, 1});
         "isolation_p99":            isolation_p99();
         "utilization_uniform":      utilization_uniform();
         default: begin
@@ -938,62 +941,119 @@ package edg_tests_pkg;
       env.random_traffic(host, 1'b1, 1000, 500, 500);
     endfunction
 
-    task fairness(string name, int weights[8]);
-      real    ceiling[8];
-      real    served[8];
-      real    total;
-      real    worst;
-      real    error;
-      real    expected;
-      longint window;
-      env.quiet_settings();
-      edg_mem_config(100, 20, 0, 0);
-      env.bring_up();
-      for (int h = 0; h < env.hosts; h++) env.write(env.hreg(h, "EDG_HREG_WEIGHT"), weights[h]);
-      // No extent is coherent, so the eviction requester keeps the least reserve. At its reset
-      // value the small build's borrowing host is held by the tracker entries below its share.
-      env.write(hdr("EDG_REG_EVICT_RESERVE"), 1);
-      env.commit();
-      for (int h = 0; h < env.hosts; h++) saturate(h);
-      env.cycles(3000);
-      for (int h = 0; h < env.hosts; h++) env.agent[h].start_measure();
-      window = 50000;
-      env.cycles(int'(window));
-      for (int h = 0; h < env.hosts; h++) env.agent[h].measure = 1'b0;
+    // fairness windows in cycles
+    localparam int ALONE_WARM_UP = 1000;
+    localparam int ALONE_WINDOW = 4000;
+    localparam int SHARED_WARM_UP = 2000;
+    localparam int SHARED_WINDOW = 50000;
 
-      // ceilings: the port rate, and 128 over the host's mean round trip in the window
-      total = 0.0;
+    // every host sends whenever it holds a credit of the kind drawn, RD or WR
+    function void fairness_traffic(int host, int read_permille);
+      env.agent[host].rsp_credit_permille = 1000;
+      env.agent[host].rsp_credit_target = 128;
+      env.agent[host].greedy = 1'b0;
+      env.random_traffic(host, 1'b1, 1000, read_permille, 1000 - read_permille);
+    endfunction
+
+    task fairness(string name, int latency, int read_permille, int weights[8]);
+      real alone[8];
+      real ceiling[8];
+      real served[8];
+      real expected[8];
+      real error[8];
+      real total;
+      real level;
+      real worst;
+
+      // two extents shared by every host, weights, every other register at reset
+      env.quiet_settings();
+      edg_mem_config(latency, 0, 0, 0);
+      env.reset(8);
+      env.end_reset();
+      env.check_identity();
+      env.check_reset_values();
+      env.wait_init();
+      env.add_extent((1 << env.hosts) - 1, 0, 4);
+      env.add_extent((1 << env.hosts) - 1, 1, 5);
+      for (int h = 0; h < env.hosts; h++) env.write(env.hreg(h, "EDG_HREG_WEIGHT"), weights[h]);
+      env.commit();
+      $display("%s: memory latency %0d, %0d%% reads, %0d hosts", name, latency,
+               read_permille / 10, env.hosts);
+
+      // ceilings, each host alone under the same traffic
       for (int h = 0; h < env.hosts; h++) begin
         real round_trip;
-        served[h] = real'(env.agent[h].served_lines) / real'(window);
-        total += served[h];
-        ceiling[h] = 1.0;
-        if (env.agent[h].served_lines > 0) begin
+        fairness_traffic(h, read_permille);
+        env.cycles(ALONE_WARM_UP);
+        env.agent[h].start_measure();
+        env.cycles(ALONE_WINDOW);
+        env.agent[h].measure = 1'b0;
+        env.random_traffic(h, 1'b0);
+        env.wait_idle(h);
+        alone[h] = real'(env.agent[h].served_lines) / real'(ALONE_WINDOW);
+        ceiling[h] = 0.0;
+        round_trip = 0.0;
+        if (env.agent[h].served_lines == 0)
+          tb_error($sformatf("%s: host %0d alone was served nothing", name, h));
+        else begin
           round_trip = real'(env.agent[h].round_trip_sum) / real'(env.agent[h].served_lines);
-          if (128.0 / round_trip < ceiling[h]) ceiling[h] = 128.0 / round_trip;
+          ceiling[h] = 128.0 / round_trip < 1.0 ? 128.0 / round_trip : 1.0;
         end
+        $display("%s: host %0d alone served %0.4f round trip %0.1f ceiling %0.4f", name, h,
+                 alone[h], round_trip, ceiling[h]);
+      end
+      env.cycles(100);
+
+      // every host at once, judged after the warm-up
+      for (int h = 0; h < env.hosts; h++) fairness_traffic(h, read_permille);
+      env.cycles(SHARED_WARM_UP);
+      for (int h = 0; h < env.hosts; h++) env.agent[h].start_measure();
+      env.cycles(SHARED_WINDOW);
+      for (int h = 0; h < env.hosts; h++) env.agent[h].measure = 1'b0;
+
+      total = 0.0;
+      for (int h = 0; h < env.hosts; h++) begin
+        served[h] = real'(env.agent[h].served_lines) / real'(SHARED_WINDOW);
+        total += served[h];
         edg_share_set(h, real'(weights[h]), ceiling[h]);
       end
-      edg_share_solve(env.hosts, total);
+      level = edg_share_solve(env.hosts, total);
+      if (level < 0.0)
+        tb_error($sformatf(
+                 "%s: the ceilings add up to less than the %0.4f lines per cycle served", name, total));
       worst = 0.0;
       for (int h = 0; h < env.hosts; h++) begin
-        expected = edg_share_get(h);
-        error = expected > 0.0 ? 100.0 * (served[h] - expected) / expected : 0.0;
-        if (error < 0.0) error = -error;
-        if (error > worst) worst = error;
-        $display("%s: host %0d weight %0d served %0.4f expected %0.4f ceiling %0.3f error %0.2f%%",
-                 name, h, weights[h], served[h], expected, ceiling[h], error);
+        real distance;
+        expected[h] = edg_share_get(h);
+        error[h] = expected[h] > 0.0 ? 100.0 * (served[h] - expected[h]) / expected[h] : 100.0;
+        distance = error[h] < 0.0 ? -error[h] : error[h];
+        if (distance > worst) worst = distance;
+        $display("%s: host %0d weight %0d served %0.4f expected %0.4f ceiling %0.4f error %s%0.2f%%",
+                 name, h, weights[h], served[h], expected[h], ceiling[h], error[h] < 0.0 ? "" : "+",
+                 error[h]);
       end
+      $display("%s: %0.4f lines per cycle served, level %0.4f per unit of weight", name, total,
+               level);
       $display("FIGURE %s %0.2f 3", name, worst);
+
       if (name == "fairness_no_ceiling")
         for (int h = 0; h < env.hosts; h++)
-          if (edg_share_get(h) >= ceiling[h] - 1e-9)
+          if (expected[h] >= ceiling[h] - 1e-9)
             tb_error(
                 $sformatf(
                 "%s: the ceiling of host %0d binds, so the weight set misses its purpose", name, h
                 ));
-      if (worst > 3.0)
-        tb_error($sformatf("%s: a host is %0.2f%% from its weighted share", name, worst));
+      for (int h = 0; h < env.hosts; h++)
+        if (error[h] > 3.0 || error[h] < -3.0)
+          tb_error($sformatf(
+                   "%s: host %0d served %0.4f against a weighted share of %0.4f, %s%0.2f%%",
+                   name,
+                   h,
+                   served[h],
+                   expected[h],
+                   error[h] < 0.0 ? "" : "+",
+                   error[h]
+                   ));
       env.finish(name);
     endtask
 
