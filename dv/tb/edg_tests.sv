@@ -964,6 +964,7 @@ package edg_tests_pkg;
       real total;
       real level;
       real worst;
+      real most;
 
       // two extents shared by every host, weights, every other register at reset
       env.quiet_settings();
@@ -977,10 +978,11 @@ package edg_tests_pkg;
       env.add_extent((1 << env.hosts) - 1, 1, 5);
       for (int h = 0; h < env.hosts; h++) env.write(env.hreg(h, "EDG_HREG_WEIGHT"), weights[h]);
       env.commit();
-      $display("%s: memory latency %0d, %0d%% reads, %0d hosts", name, latency,
-               read_permille / 10, env.hosts);
+      $display("%s: memory latency %0d, %0d%% reads, %0d hosts", name, latency, read_permille / 10,
+               env.hosts);
 
       // ceilings, each host alone under the same traffic
+      most = real'(hdr("EDG_MAX_OUTSTANDING"));
       for (int h = 0; h < env.hosts; h++) begin
         real round_trip;
         fairness_traffic(h, read_permille);
@@ -990,14 +992,14 @@ package edg_tests_pkg;
         env.agent[h].measure = 1'b0;
         env.random_traffic(h, 1'b0);
         env.wait_idle(h);
-        alone[h] = real'(env.agent[h].served_lines) / real'(ALONE_WINDOW);
+        alone[h]   = real'(env.agent[h].served_lines) / real'(ALONE_WINDOW);
         ceiling[h] = 0.0;
         round_trip = 0.0;
         if (env.agent[h].served_lines == 0)
           tb_error($sformatf("%s: host %0d alone was served nothing", name, h));
         else begin
           round_trip = real'(env.agent[h].round_trip_sum) / real'(env.agent[h].served_lines);
-          ceiling[h] = 128.0 / round_trip < 1.0 ? 128.0 / round_trip : 1.0;
+          ceiling[h] = most / round_trip < 1.0 ? most / round_trip : 1.0;
         end
         $display("%s: host %0d alone served %0.4f round trip %0.1f ceiling %0.4f", name, h,
                  alone[h], round_trip, ceiling[h]);
@@ -1019,8 +1021,9 @@ package edg_tests_pkg;
       end
       level = edg_share_solve(env.hosts, total);
       if (level < 0.0)
-        tb_error($sformatf(
-                 "%s: the ceilings add up to less than the %0.4f lines per cycle served", name, total));
+        tb_error(
+            $sformatf(
+            "%s: the ceilings add up to less than the %0.4f lines per cycle served", name, total));
       worst = 0.0;
       for (int h = 0; h < env.hosts; h++) begin
         real distance;
@@ -1028,9 +1031,10 @@ package edg_tests_pkg;
         error[h] = expected[h] > 0.0 ? 100.0 * (served[h] - expected[h]) / expected[h] : 100.0;
         distance = error[h] < 0.0 ? -error[h] : error[h];
         if (distance > worst) worst = distance;
-        $display("%s: host %0d weight %0d served %0.4f expected %0.4f ceiling %0.4f error %s%0.2f%%",
-                 name, h, weights[h], served[h], expected[h], ceiling[h], error[h] < 0.0 ? "" : "+",
-                 error[h]);
+        $display(
+            "%s: host %0d weight %0d served %0.4f expected %0.4f ceiling %0.4f error %s%0.2f%%",
+            name, h, weights[h], served[h], expected[h], ceiling[h], error[h] < 0.0 ? "" : "+",
+            error[h]);
       end
       $display("%s: %0.4f lines per cycle served, level %0.4f per unit of weight", name, total,
                level);
