@@ -128,11 +128,27 @@ Top-level tests
    * - fairness_unequal_weights
      - both
      - 13
-     - weighted shares within 3% over 50,000 cycles with unequal weights (DR9)
+     - weighted shares within 3% over 50,000 cycles with weights 8,4,2,2,1,1,1,1 and every
+       other register at its reset value. Every host sends RD and WR with equal chance to two
+       extents that all hosts share, at memory latency 100. The ceiling of each host is
+       measured first with that host alone under the same traffic (DR9)
    * - fairness_no_ceiling
      - large
      - 14
-     - the same with a weight set where no host ceiling binds (DR9)
+     - the same with weights 1,2,1,2,1,2,1,2, where no ceiling may bind (DR9)
+   * - fairness_read_only
+     - both
+     - 168
+     - the same as fairness_unequal_weights with RD only
+   * - fairness_short_latency
+     - both
+     - 169
+     - the same with RD only at memory latency 40
+   * - fairness_long_latency
+     - both
+     - 170
+     - the same with RD and WR at memory latency 150, the loaded latency that the trackers
+       are sized for
    * - isolation_p99
      - large
      - 15
@@ -1611,6 +1627,15 @@ in the report, and the run must then be taken off the file.
    * - fairness_no_ceiling
      - large
      - weighted shares where no host ceiling binds (DR9)
+   * - fairness_read_only
+     - both
+     - weighted shares with RD only
+   * - fairness_short_latency
+     - both
+     - weighted shares with RD only at memory latency 40
+   * - fairness_long_latency
+     - both
+     - weighted shares at memory latency 150
    * - isolation_p99
      - large
      - p99 read latency with seven aggressors (DR8)
