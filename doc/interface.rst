@@ -445,7 +445,7 @@ Weighted share
 
 With every host saturating, a host's share of the pool bandwidth is its weight's fraction, except that no host receives more than its ceiling, and the bandwidth a host cannot take is shared by weight among the others. Formally, shares s[h] = min(ceiling[h], WEIGHT[h] x L), with L chosen so that the shares add up to the bandwidth the pool serves in the window. With random addresses every channel sees the same shares. The fairness target holds each host within 3% of s[h] over 50,000 cycles.
 
-The ceiling of host h is what it can take alone. It is the smaller of one line per cycle (its port rate) and 128 divided by the mean round trip of host h in cycles (request at the port to response at the port) while host h saturates the pool alone under the same traffic, with the same opcode mix, extents and memory latency. The ceiling is measured apart from the window being judged. A host that is served less than its share waits longer in the pool, so a round trip taken from the judged window would lower the ceiling of the host that is short.
+The ceiling of host h is what it can take alone: the lines per cycle it is served while it saturates the pool alone under the same traffic, with the same opcode mix, extents and memory latency, and at most the smaller of one line per cycle (its port rate) and 128 divided by its mean round trip in cycles (request at the port to response at the port) in that run. The ceiling is measured apart from the window being judged. A host that is served less than its share waits longer in the pool, so a round trip taken from the judged window would lower the ceiling of the host that is short.
 
 Load class
 ----------

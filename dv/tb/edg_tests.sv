@@ -1000,6 +1000,7 @@ package edg_tests_pkg;
         else begin
           round_trip = real'(env.agent[h].round_trip_sum) / real'(env.agent[h].served_lines);
           ceiling[h] = most / round_trip < 1.0 ? most / round_trip : 1.0;
+          if (alone[h] < ceiling[h]) ceiling[h] = alone[h];
         end
         $display("%s: host %0d alone served %0.4f round trip %0.1f ceiling %0.4f", name, h,
                  alone[h], round_trip, ceiling[h]);
