@@ -36,5 +36,8 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 SIM_TEST_TEMPLATE = poppy sim $(SIM_OPTIONS) -f dv/tb/tb.f -f rtl/checkers.f $(call sim_model_load,$(SIM_MODEL)) --top tb_edg --seed {seed} --two-state=random:{seed} --two-state-module edg_top {params} {plusargs}
 SIM_PARAM_FORMAT = -G{name}={value}
 
+# a line of an error, a fatal error or a failed assertion in a run's output
+SIM_ERROR_LINE := ^(ERROR|FATAL): |^poppy: error
+
 # chip rules: no latch, loop, undriven or multiply driven net
 ELAB_CHECK = gatesyn lint --rules chip --no-latches --top edg_top -f rtl/edg.f
