@@ -139,7 +139,7 @@ test-unit:
 test-top: $(SIM_MODEL_LIB)
 	@mkdir -p $(BUILD_DIR)/top $(SIM_CACHE_DIR)
 	python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
-	  --out $(BUILD_DIR)/top --jobs $(JOBS) --only '$(ONLY)' \
+	  --error-line '$(SIM_ERROR_LINE)' --out $(BUILD_DIR)/top --jobs $(JOBS) --only '$(ONLY)' \
 	  --template='$(SIM_TEST_TEMPLATE)' --param-format='$(SIM_PARAM_FORMAT)' \
 	  --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)'
 
@@ -147,7 +147,7 @@ test-top: $(SIM_MODEL_LIB)
 test-other-build: $(SIM_MODEL_LIB)
 	@mkdir -p $(BUILD_DIR)/other-build $(SIM_CACHE_DIR)
 	python3 dv/run_tests.py --list $(OTHER_BUILD_LIST) --known $(KNOWN_FAILURES) \
-	  --out $(BUILD_DIR)/other-build --jobs $(JOBS) --only '$(ONLY)' \
+	  --error-line '$(SIM_ERROR_LINE)' --out $(BUILD_DIR)/other-build --jobs $(JOBS) --only '$(ONLY)' \
 	  --template='$(SIM_TEST_TEMPLATE)' --param-format='$(SIM_PARAM_FORMAT)' \
 	  --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)'
 
@@ -193,6 +193,12 @@ VERILATOR_COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line 
   --verilate-jobs $(COVERAGE_HALF_JOBS) --output-groups $(JOBS)
 VERILATOR_COVERAGE_MAKE := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Verilator ends a run at its first $error by default. The limit is set above the testbench's own
+# cap of 40 errors, so that a failed run reaches its finish report as in the simulator. A run then
+# goes on past a failed assertion, and the runner fails every run that prints an error line.
+VERILATOR_ERROR_LIMIT := 50
+VERILATOR_ERROR_LINE := ^(\[[0-9]+\] )?%(Error|Fatal)
+
 coverage-build:
 	@mkdir -p $(COVERAGE_DIR)
 	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix coverage-testbench-,$(COVERAGE_BUILDS))
@@ -224,8 +230,9 @@ coverage-runs:
 	@mkdir -p $(COVERAGE_DIR)/runs
 	@status=0; start=$$(date +%s); \
 	python3 dv/run_tests.py --list $(TEST_LIST) --list $(OTHER_BUILD_LIST) --known $(KNOWN_FAILURES) \
-	  --leave-out $(COVERAGE_LEAVE_OUT) --out $(COVERAGE_DIR)/runs --jobs $(JOBS) --only '$(ONLY)' \
-	  --template='$(COVERAGE_DIR)/{build}/tb {plusargs} +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+coverage+file+$(COVERAGE_DIR)/runs/{name}.{build}.{seed}.dat' \
+	  --error-line '$(VERILATOR_ERROR_LINE)' --leave-out $(COVERAGE_LEAVE_OUT) --out $(COVERAGE_DIR)/runs \
+	  --jobs $(JOBS) --only '$(ONLY)' \
+	  --template='$(COVERAGE_DIR)/{build}/tb {plusargs} +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+$(VERILATOR_ERROR_LIMIT) +verilator+coverage+file+$(COVERAGE_DIR)/runs/{name}.{build}.{seed}.dat' \
 	  --param-format='' --build large '$(LARGE_PARAMS)' --build small '$(SMALL_PARAMS)' \
 	  --select-builds '$(COVERAGE_BUILDS)' || status=1; \
 	seconds=$$(( $$(date +%s) - start )); \

@@ -774,20 +774,40 @@ it there (``edg_hazard_sva.c_strict_holds_wake``).
 Known failures
 --------------
 
-A run that fails for a known reason stays in the list, and ``dv/tests/known_failures.txt``
-gives its test, build and reason. ``make test`` and ``make coverage`` report such a run as
-known and do not fail on it, and they report a listed run that passes. One run is
-listed.
+A run that fails for a known reason stays in the list, and
+``dv/tests/known_failures.txt`` gives its test, build, expected error and reason,
+one run to a line. The expected error is a regular expression between slashes. It
+is matched against every error line of the run and names the one check that is
+expected to fail, such as the message of a figure check.
+
+``make test``, ``make coverage`` and the gate-level runs report a listed run as
+known, and do not fail on it, only if the run ends on its own finish report and
+every error it reported before that report matches the expected error. The report
+must also count as many testbench errors as were matched, and no model errors. Any
+other error, a failed assertion of a bound checker, the cycle watchdog, the time
+limit, a crash or a missing finish report fails the run, and the runner prints
+the first error that does not match. A listed run that passes is reported as such.
+An entry without an expected error, or one whose expression does not parse or
+matches an empty message, fails the target.
+
+Verilator stops a run at its first error unless told otherwise, so the coverage
+runs raise that limit and a listed run reaches its finish report there as in the
+simulator. A run that prints an error line fails even when the testbench reports
+it passed.
+
+One run is listed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 70
+   :widths: 18 8 24 50
 
    * - Test
      - Build
+     - Expected error
      - Reason
    * - single_host_rate
      - small
+     - ``single_host_rate: one host alone reached [0-9.]+% of its ceiling``
      - The ceiling is set by the tracker entries. One host may hold 33 entries (its
        reserve of 16 and the 17 shared entries that the other host's reserve,
        LOG_RESERVE and EVICT_RESERVE leave) over an entry round trip of about 121 cycles,
@@ -1276,8 +1296,8 @@ and user coverage, once for the large build and once for the small build, and
 runs every run of ``dv/tests/list.txt`` and ``dv/tests/other_build.txt`` on the
 build it names, apart from the figure runs of Runs outside coverage. Each run starts from a random state with the bound checkers and
 their assertions compiled in, as under ``make test``. A failed run fails the
-target unless it is listed in ``dv/tests/known_failures.txt``, and the report is
-written all the same. The coverage data of all runs of both builds is merged,
+target unless it fails as its line of ``dv/tests/known_failures.txt`` expects
+(Known failures), and the report is written all the same. The coverage data of all runs of both builds is merged,
 and every hit count is read from the merged data. Verilator returns 0 from ``get_coverage()`` and
 ignores ``binsof``, so neither is used, and the covergroups use plain crosses
 only. The report is written to ``coverage/report.txt`` in the build folder.

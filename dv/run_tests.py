@@ -162,18 +162,26 @@ def read_list(path):
 
 
 def read_known(path):
+    """The listed runs, each with the error it is expected to fail on and its reason."""
     known = {}
     file = pathlib.Path(path)
     if not file.exists():
-        return known
+        sys.exit(f"{path}: no such file")
     for number, line in enumerate(file.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         fields = line.split(None, 2)
-        if len(fields) < 3:
-            sys.exit(f"{path}:{number}: expected 'test build reason', got '{line}'")
-        known[(fields[0], fields[1])] = fields[2]
+        match = re.fullmatch(r"/(.+?)/(?:\s+(.*))?", fields[2]) if len(fields) == 3 else None
+        if not match or not match.group(2):
+            sys.exit(f"{path}:{number}: expected 'test build /expected error/ reason', got '{line}'")
+        try:
+            expected = re.compile(match.group(1))
+        except re.error as error:
+            sys.exit(f"{path}:{number}: the expected error /{match.group(1)}/ does not parse: {error}")
+        if expected.search(""):
+            sys.exit(f"{path}:{number}: the expected error /{match.group(1)}/ matches any message")
+        known[(fields[0], fields[1])] = (expected, match.group(2))
     return known
 
 
@@ -195,10 +203,54 @@ def build_size(params):
     return int(values.get("NUM_HOSTS", 1))
 
 
-def run_one(run, args, builds):
+def plural(count, noun):
+    return f"{count} {noun}" + ("" if count == 1 else "s")
+
+
+def describe_exit(status):
+    if status < 0:
+        return f"killed by signal {-status}"
+    if status >= 128:
+        return f"killed by signal {status - 128}"
+    return f"exit {status}"
+
+
+def judge_known(name, errors, expected):
+    """Why a listed run that ended on an error is not its known failure, or None when it is.
+
+    Errors after the fatal line of the finish report are the simulator's own ending.
+    """
+    finish = next((index for index, line in enumerate(errors)
+                   if re.search(rf"TEST {re.escape(name)} FAILED\s*$", line)), None)
+    tally = None
+    unexpected = []
+    matched = 0
+    for line in errors[:finish]:
+        counts = re.search(rf"TEST {re.escape(name)}: (\d+) testbench and (\d+) model errors", line)
+        if counts:
+            tally = (int(counts.group(1)), int(counts.group(2)))
+        elif expected.search(line):
+            matched += 1
+        else:
+            unexpected.append(line)
+    first = f", first: {unexpected[0]}" if unexpected else ""
+    if finish is None:
+        return f"it did not reach its finish report and has {plural(len(unexpected), 'other error')}{first}"
+    if unexpected:
+        return f"{plural(len(unexpected), 'other error')}{first}"
+    if not matched:
+        return "the expected error was not reported"
+    if tally != (matched, 0):
+        counted = f"{tally[0]} testbench and {tally[1]} model errors" if tally else "no error count"
+        return f"its finish report gives {counted} against {matched} expected"
+    return None
+
+
+def run_one(run, args, builds, known):
+    """Runs one test; its outcome is PASSED, KNOWN or FAILED."""
     name, build, seed, cycles = run
     if build not in builds:
-        return run, False, f"unknown build '{build}'", [], 0.0, 0.0
+        return run, "FAILED", f"unknown build '{build}'", [], 0.0, 0.0
     params = " ".join(
         args.param_format.format(name=key, value=value)
         for key, value in (item.split("=") for item in builds[build].split())
@@ -209,19 +261,39 @@ def run_one(run, args, builds):
     log.write_text(f"$ {command}\n")
     status, elapsed, processor = execute(command, log, args.timeout)
     output = log.read_text(errors="replace")
-    passed = status == 0 and re.search(rf"^TEST {re.escape(name)} PASSED\s*$", output, re.M) is not None
     figures = re.findall(r"^FIGURE .*$", output, re.M)
+    errors = [line.strip() for line in output.splitlines() if args.error_line.search(line)]
+    reported_pass = re.search(rf"^TEST {re.escape(name)} PASSED\s*$", output, re.M) is not None
+    if status == 0 and reported_pass and not errors:
+        return run, "PASSED", "", figures, elapsed, processor
+
     if status is None:
-        reason = f"timed out after {args.timeout} s, see {log}"
+        reason = f"timed out after {args.timeout} s"
+    elif status == 0 and reported_pass:
+        reason = f"passed with {plural(len(errors), 'error')}, first: {errors[0]}"
     else:
-        reason = "" if passed else f"exit {status}, see {log}"
-    return run, passed, reason, figures, elapsed, processor
+        reason = describe_exit(status)
+
+    # a listed run is known only when it ended on its own error exit with the expected error alone
+    if (name, build) in known:
+        expected, _ = known[(name, build)]
+        reason += f", listed for /{expected.pattern}/"
+        if status is not None and 0 < status < 128:
+            miss = judge_known(name, errors, expected)
+            if miss is None:
+                shown = next(expected.search(line).group(0) for line in errors if expected.search(line))
+                return run, "KNOWN", f"failed as listed ({shown}), see {log}", figures, elapsed, processor
+            reason += f" but {miss}"
+    return run, "FAILED", f"{reason}, see {log}", figures, elapsed, processor
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True, action="append", help="a test list, given once or more")
-    parser.add_argument("--known", required=True)
+    parser.add_argument("--known", required=True, help="the known failures")
+    parser.add_argument("--error-line", required=True,
+                        help="regular expression on a line that the simulator prints for an error, a fatal "
+                             "error or a failed assertion")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=4, help="runs at once, without a job server of make")
     parser.add_argument("--template", required=True)
@@ -233,6 +305,12 @@ def main():
     parser.add_argument("--leave-out", action="append", default=[],
                         help="a list of 'test build' pairs not to run, given once or more")
     args = parser.parse_args()
+    try:
+        args.error_line = re.compile(args.error_line)
+    except re.error as error:
+        sys.exit(f"--error-line does not parse: {error}")
+    if args.error_line.search(""):
+        sys.exit(f"--error-line /{args.error_line.pattern}/ matches every line")
 
     builds = dict(args.build)
     runs = [run for path in args.list for run in read_list(path)]
@@ -261,22 +339,22 @@ def main():
     start = time.monotonic()
     passed, failed, known_failed, fixed, figures = [], [], [], [], []
     processor_total = {}
-    calls = [functools.partial(run_one, run, args, builds) for run in runs]
+    calls = [functools.partial(run_one, run, args, builds, known) for run in runs]
     try:
         for result in run_in_order(calls, slots):
             if isinstance(result, Exception):
                 raise result
-            run, ok, reason, run_figures, elapsed, processor = result
+            run, outcome, reason, run_figures, elapsed, processor = result
             name, build, seed, _ = run
             processor_total[build] = processor_total.get(build, 0.0) + processor
             label = f"{name} ({build}, seed {seed})"
             times = f"{elapsed:.0f} s, {processor:.0f} s of processor time"
             figures += [f"{line} [{build}]" for line in run_figures]
-            if ok:
+            if outcome == "PASSED":
                 print(f"PASSED  {label}  {times}", flush=True)
                 (fixed if (name, build) in known else passed).append(label)
-            elif (name, build) in known:
-                print(f"KNOWN   {label}  {reason}: {known[(name, build)]}", flush=True)
+            elif outcome == "KNOWN":
+                print(f"KNOWN   {label}  {reason}: {known[(name, build)][1]}", flush=True)
                 known_failed.append(label)
             else:
                 print(f"FAILED  {label}  {reason}  {times}", flush=True)
