@@ -48,7 +48,7 @@ fi; \
 grep -vx -- '-f rtl/edg.f' dv/tb/tb.f > $(GATES_DIR)/tb.f; \
 step=$$(date +%s); \
 python3 dv/run_tests.py --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
-  --out $(GATES_DIR)/smoke --jobs $(GATES_JOBS) --timeout $(GATES_TIMEOUT) \
+  --error-line '$(SIM_ERROR_LINE)' --out $(GATES_DIR)/smoke --jobs $(GATES_JOBS) --timeout $(GATES_TIMEOUT) \
   --only '$(GATES_ONLY)' \
   --template='$(GATES_SMOKE_TEMPLATE)' --param-format='$(SIM_PARAM_FORMAT)' \
   --build small '$(SMALL_PARAMS)' --select-builds small > $(GATES_DIR)/smoke.txt 2>&1 \
