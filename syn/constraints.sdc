@@ -17,28 +17,75 @@ if {$whole_block} {
   set input_delay_min [expr {0.05 * $clock_period}]
   set output_delay_max [expr {0.30 * $clock_period}]
   set output_delay_min [expr {0.05 * $clock_period}]
+  set_input_delay -max $input_delay_max -clock clk [all_inputs -no_clocks]
+  set_input_delay -min $input_delay_min -clock clk [all_inputs -no_clocks]
+  set_output_delay -max $output_delay_max -clock clk [all_outputs]
+  set_output_delay -min $output_delay_min -clock clk [all_outputs]
 } else {
-  # A unit laid out on its own faces other units of the same clock at every
-  # port. A path between two flops crosses the output logic of one unit,
-  # sometimes a unit that passes it on without a flop, and the input logic of
-  # the next. Each port gives the unit beside it 40% of the period, which
-  # leaves 60% to the logic between a port and a flop here and 20% to a path
-  # from port to port, the longest of which take about that in synthesis.
-  # Data from another unit changes no earlier than 5% after the edge (a flop's
-  # clock-to-output and a short wire), which sets the hold checks at the
-  # inputs. An output takes no share of hold, because the clock-to-output of
-  # the flop behind it covers the hold time of a flop in the next unit, and the
-  # skew between units belongs to the clock tree of the joined build.
-  set input_delay_max [expr {0.40 * $clock_period}]
-  set input_delay_min [expr {0.05 * $clock_period}]
-  set output_delay_max [expr {0.40 * $clock_period}]
-  set output_delay_min [expr {0.00 * $clock_period}]
-}
+  # A unit laid out alone takes the budgets of its ports from pnr/budgets.tcl,
+  # as shares of the period used outside the port. At every connection of
+  # edg_top the output's share and the input's share add up to at least the
+  # period, plus 5% where logic of the top lies between them, so a path from a
+  # flop of one unit to a flop of the next fits the period, also through a
+  # unit that passes it on without a flop. A port on such a path gets 35% and
+  # the port that faces it 65%, which leaves a pass through one unit 30% of
+  # the period, and 15% where two of them follow each other. Other ports
+  # between units share the period evenly, and a port that faces the top
+  # keeps the whole block's budgets.
+  #
+  # For hold, every output that another unit reads must change no earlier
+  # than 1% of the period after the edge (27.8 ps, under the fast corner's
+  # clock-to-output of a flop), and every input from another unit assumes
+  # exactly that. The layout's hold repair meets both sides.
+  #
+  # The flow reads a copy of this file from its results, so the table is
+  # found by SDC_FILE where the flow sets it.
+  if {[info exists ::env(SDC_FILE)]} {
+    set constraints_dir [file dirname $::env(SDC_FILE)]
+  } else {
+    set constraints_dir [file dirname [info script]]
+  }
+  source [file join $constraints_dir pnr budgets.tcl]
 
-set_input_delay -max $input_delay_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $input_delay_min -clock clk [all_inputs -no_clocks]
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+  # the unit whose ports are all in the design
+  set unit ""
+  dict for {module rows} $unit_budgets {
+    set found 1
+    foreach port [dict keys $rows] {
+      if {[llength [get_ports -quiet $port]] == 0} {
+        set found 0
+        break
+      }
+    }
+    if {$found} {
+      if {$unit ne ""} {
+        error "the ports fit both $unit and $module in pnr/budgets.tcl"
+      }
+      set unit $module
+    }
+  }
+  if {$unit eq ""} {
+    error "no unit of pnr/budgets.tcl has these ports; rerun make pnr-budgets"
+  }
+
+  set budgeted 0
+  dict for {port row} [dict get $unit_budgets $unit] {
+    lassign $row direction max_share min_share
+    set bits [get_ports $port]
+    incr budgeted [llength $bits]
+    if {$direction eq "input"} {
+      set_input_delay -max [expr {$max_share * $clock_period}] -clock clk $bits
+      set_input_delay -min [expr {$min_share * $clock_period}] -clock clk $bits
+    } else {
+      set_output_delay -max [expr {$max_share * $clock_period}] -clock clk $bits
+      set_output_delay -min [expr {$min_share * $clock_period}] -clock clk $bits
+    }
+  }
+  set port_count [expr {[llength [all_inputs -no_clocks]] + [llength [all_outputs]]}]
+  if {$budgeted != $port_count} {
+    error "$unit has $port_count port bits, pnr/budgets.tcl budgets $budgeted; rerun make pnr-budgets"
+  }
+}
 
 # reset
 if {$whole_block} {

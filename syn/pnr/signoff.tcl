@@ -54,3 +54,23 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner >> $paths
   report_checks -path_delay min -corner $corner >> $paths
 }
+
+# worst paths by kind at each corner, against the port budgets
+set kinds $::env(REPORTS_DIR)/signoff_kinds.txt
+file delete $kinds
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set launch [all_registers -clock_pins]
+set capture [all_registers -data_pins]
+foreach corner $::env(CORNERS) {
+  foreach {kind from to} [list "input to output" $inputs $outputs "input to register" $inputs $capture \
+      "register to output" $launch $outputs "register to register" $launch $capture] {
+    foreach delay {max min} {
+      set file [open $kinds a]
+      puts $file "$corner $delay, $kind"
+      close $file
+      report_checks -path_delay $delay -corner $corner -from $from -to $to -format summary \
+          -group_path_count 3 >> $kinds
+    }
+  }
+}
