@@ -23,23 +23,17 @@ if {$whole_block} {
   set_output_delay -min $output_delay_min -clock clk [all_outputs]
 } else {
   # A unit laid out alone takes the budgets of its ports from pnr/budgets.tcl,
-  # as shares of the period used outside the port. At every connection of
-  # edg_top the output's share and the input's share add up to at least the
-  # period, plus 5% where logic of the top lies between them, so a path from a
-  # flop of one unit to a flop of the next fits the period, also through a
-  # unit that passes it on without a flop. A port on such a path gets 35% and
-  # the port that faces it 65%, which leaves a pass through one unit 30% of
-  # the period, and 15% where two of them follow each other. Other ports
-  # between units share the period evenly, and a port that faces the top
-  # keeps the whole block's budgets.
+  # as shares of the period used outside each port. At every connection of
+  # edg_top the output's and the input's share add up to at least the period,
+  # so a path from a flop of one unit to a flop of the next fits the period,
+  # also through a unit that passes it on without a flop.
   #
-  # For hold, every output that another unit reads must change no earlier
-  # than 1% of the period after the edge (27.8 ps, under the fast corner's
-  # clock-to-output of a flop), and every input from another unit assumes
-  # exactly that. The layout's hold repair meets both sides.
+  # For hold, an output that another unit reads must not change before 1% of
+  # the period after the edge (27.8 ps, below the fast corner's clock-to-output
+  # of a flop), and an input from another unit assumes no earlier change.
   #
-  # The flow reads a copy of this file from its results, so the table is
-  # found by SDC_FILE where the flow sets it.
+  # The flow reads a copy of this file from its results folder, so the table
+  # is found through SDC_FILE there.
   if {[info exists ::env(SDC_FILE)]} {
     set constraints_dir [file dirname $::env(SDC_FILE)]
   } else {

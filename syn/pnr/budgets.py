@@ -12,8 +12,7 @@ from pathlib import Path
 PLAIN = 0.50
 THROUGH = 0.35
 FACING = 0.65
-WHOLE_BLOCK_INSIDE = 0.70
-WHOLE_BLOCK_OUTSIDE = 0.30
+WHOLE_BLOCK = 0.30
 GLUE = 0.05
 UNIT_HOLD = 0.01
 WHOLE_BLOCK_HOLD = 0.05
@@ -207,7 +206,7 @@ def assign(edges, unit_ports, unit_paths):
         if start[0] == "top":
             continue
         if end[0] == "top":
-            share = 1.0 - WHOLE_BLOCK_INSIDE + (GLUE if glue else 0.0)
+            share = WHOLE_BLOCK + (GLUE if glue else 0.0)
         elif start in through_outputs and end not in through_inputs:
             share = THROUGH
         elif end in through_inputs and start not in through_outputs:
@@ -220,7 +219,7 @@ def assign(edges, unit_ports, unit_paths):
     for (start, end), glue in sorted(edges.items()):
         if end[0] == "top":
             continue
-        left = WHOLE_BLOCK_INSIDE if start[0] == "top" else shares[start]
+        left = 1.0 - WHOLE_BLOCK if start[0] == "top" else shares[start]
         shares[end] = max(shares[end], 1.0 - left + (GLUE if glue else 0.0))
 
     # a port that faces no other port still gets a budget
@@ -258,8 +257,8 @@ def check_sums(edges, shares, holds, unit_paths):
             if holds[end] > promise + 1e-9:
                 problems.append(f"{start[0]}.{start[1]} -> {end[0]}.{end[1]}: the input assumes "
                                 f"{holds[end]:.2f} of hold, the output promises {promise:.2f}")
-        output_share = WHOLE_BLOCK_INSIDE if start[0] == "top" else shares[start]
-        input_share = WHOLE_BLOCK_INSIDE if end[0] == "top" else shares[end]
+        output_share = 1.0 - WHOLE_BLOCK if start[0] == "top" else shares[start]
+        input_share = 1.0 - WHOLE_BLOCK if end[0] == "top" else shares[end]
         need = 1.0 + (GLUE if glue else 0.0)
         if output_share + input_share < need - 1e-9:
             problems.append(f"{start[0]}.{start[1]} -> {end[0]}.{end[1]}: "
