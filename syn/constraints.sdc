@@ -28,9 +28,14 @@ if {$whole_block} {
   # so a path from a flop of one unit to a flop of the next fits the period,
   # also through a unit that passes it on without a flop.
   #
-  # For hold, an output that another unit reads must not change before 1% of
-  # the period after the edge (27.8 ps, below the fast corner's clock-to-output
-  # of a flop), and an input from another unit assumes no earlier change.
+  # For hold, an output that another unit reads must not change before 5% of
+  # the period after the edge (139 ps), and an input from another unit assumes
+  # no earlier change. The clock trees of the units with macros take about
+  # that long at the fast corner, so their inputs need few hold buffers, and a
+  # unit with a shallow tree delays its outputs in hold repair instead, where
+  # setup has room. rst_n comes from a flop of the top's synchronizer,
+  # which no unit holds to the promise, so it assumes only 1% (27.8 ps, below
+  # the fast corner's clock-to-output of a flop).
   #
   # The flow reads a copy of this file from its results folder, so the table
   # is found through SDC_FILE there.

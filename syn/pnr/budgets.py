@@ -14,7 +14,8 @@ THROUGH = 0.35
 FACING = 0.65
 WHOLE_BLOCK = 0.30
 GLUE = 0.05
-UNIT_HOLD = 0.01
+UNIT_HOLD = 0.05
+RESET_HOLD = 0.01
 WHOLE_BLOCK_HOLD = 0.05
 
 SPECIAL_PORTS = ("clk", "rst_n")
@@ -233,11 +234,14 @@ def assign_hold(edges, unit_ports):
     """Minimum delays as shares, in the sign of the constraints: an input from the top keeps
     the whole block's, every other input assumes the earliest change that a unit output
     promises, an output that reaches only the top keeps the whole block's, and every other
-    output must keep that promise."""
+    output must keep that promise. The reset comes from the top's synchronizer, whose flop
+    promises no more than its clock-to-output."""
     holds = {}
     for module, ports in unit_ports.items():
         for port, direction in ports.items():
             holds[(module, port)] = UNIT_HOLD if direction == "input" else None
+        if "rst_n" in ports:
+            holds[(module, "rst_n")] = RESET_HOLD
     for (start, end), _ in edges.items():
         if start[0] == "top" and end[0] != "top":
             holds[end] = WHOLE_BLOCK_HOLD

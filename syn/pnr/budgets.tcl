@@ -4,96 +4,96 @@
 
 set unit_budgets {
   edg_arbiter {
-    arbiter_filter_capture_walk_o {output 0.35 -0.01 {}}
-    arbiter_grant_o {output 0.50 -0.01 {}}
-    arbiter_ingress_pop_o {output 0.35 -0.01 {}}
-    arbiter_log_grant_o {output 0.35 -0.01 {}}
-    arbiter_log_next_seq_o {output 0.50 -0.01 {}}
-    arbiter_replay_grant_o {output 0.35 -0.01 {}}
-    arbiter_tracker_alloc_o {output 0.35 -0.01 {}}
-    arbiter_tracker_alloc_requester_o {output 0.35 -0.01 {}}
-    filter_arbiter_evict_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    filter_arbiter_slots_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    filter_arbiter_walk_done_i {input 0.50 0.01 {}}
-    filter_arbiter_walk_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    hazard_arbiter_ready_i {input 0.50 0.01 {}}
-    ingress_arbiter_head_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    log_arbiter_header_i {input 0.50 0.01 {}}
-    log_arbiter_hold_i {input 0.65 0.01 {}}
-    log_arbiter_request_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    log_arbiter_urgent_i {input 0.65 0.01 {}}
-    qos_arbiter_max_ok_i {input 0.50 0.01 {}}
-    qos_arbiter_min_ok_i {input 0.50 0.01 {}}
-    regs_arbiter_inflight_limit_i {input 0.35 0.01 {}}
-    regs_arbiter_log_weight_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    regs_arbiter_time_i {input 0.50 0.01 {}}
-    regs_arbiter_weight_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    replay_arbiter_active_i {input 0.65 0.01 {}}
-    replay_arbiter_host_i {input 0.50 0.01 {}}
-    replay_arbiter_line_i {input 0.50 0.01 {}}
-    replay_arbiter_lost_i {input 0.50 0.01 {}}
-    replay_arbiter_opcode_i {input 0.50 0.01 {}}
-    replay_arbiter_valid_i {input 0.65 0.01 {}}
+    arbiter_filter_capture_walk_o {output 0.35 -0.05 {}}
+    arbiter_grant_o {output 0.50 -0.05 {}}
+    arbiter_ingress_pop_o {output 0.35 -0.05 {}}
+    arbiter_log_grant_o {output 0.35 -0.05 {}}
+    arbiter_log_next_seq_o {output 0.50 -0.05 {}}
+    arbiter_replay_grant_o {output 0.35 -0.05 {}}
+    arbiter_tracker_alloc_o {output 0.35 -0.05 {}}
+    arbiter_tracker_alloc_requester_o {output 0.35 -0.05 {}}
+    filter_arbiter_evict_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    filter_arbiter_slots_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    filter_arbiter_walk_done_i {input 0.50 0.05 {}}
+    filter_arbiter_walk_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    hazard_arbiter_ready_i {input 0.50 0.05 {}}
+    ingress_arbiter_head_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    log_arbiter_header_i {input 0.50 0.05 {}}
+    log_arbiter_hold_i {input 0.65 0.05 {}}
+    log_arbiter_request_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    log_arbiter_urgent_i {input 0.65 0.05 {}}
+    qos_arbiter_max_ok_i {input 0.50 0.05 {}}
+    qos_arbiter_min_ok_i {input 0.50 0.05 {}}
+    regs_arbiter_inflight_limit_i {input 0.35 0.05 {}}
+    regs_arbiter_log_weight_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    regs_arbiter_time_i {input 0.50 0.05 {}}
+    regs_arbiter_weight_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    replay_arbiter_active_i {input 0.65 0.05 {}}
+    replay_arbiter_host_i {input 0.50 0.05 {}}
+    replay_arbiter_line_i {input 0.50 0.05 {}}
+    replay_arbiter_lost_i {input 0.50 0.05 {}}
+    replay_arbiter_opcode_i {input 0.50 0.05 {}}
+    replay_arbiter_valid_i {input 0.65 0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    trace_arbiter_command_i {input 0.35 0.01 {arbiter_filter_capture_walk_o}}
-    tracker_arbiter_complete_i {input 0.50 0.01 {}}
-    tracker_arbiter_entry_ok_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    tracker_arbiter_evict_entry_ok_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    tracker_arbiter_free_entry_i {input 0.50 0.01 {}}
-    tracker_arbiter_log_entry_ok_i {input 0.35 0.01 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
-    tracker_arbiter_second_done_i {input 0.50 0.01 {}}
+    trace_arbiter_command_i {input 0.35 0.05 {arbiter_filter_capture_walk_o}}
+    tracker_arbiter_complete_i {input 0.50 0.05 {}}
+    tracker_arbiter_entry_ok_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    tracker_arbiter_evict_entry_ok_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    tracker_arbiter_free_entry_i {input 0.50 0.05 {}}
+    tracker_arbiter_log_entry_ok_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    tracker_arbiter_second_done_i {input 0.50 0.05 {}}
   }
   edg_extent_table {
-    extent_filter_reverse_o {output 0.50 -0.01 {}}
-    extent_filter_walk_o {output 0.50 -0.01 {}}
-    extent_ingress_result_o {output 0.50 -0.01 {}}
-    extent_ingress_stall_o {output 0.50 -0.01 {}}
-    extent_ingress_write_pending_o {output 0.50 -0.01 {}}
-    extent_init_done_o {output 0.50 -0.01 {}}
-    extent_regs_done_o {output 0.50 -0.01 {}}
-    extent_regs_state_o {output 0.50 -0.01 {}}
-    filter_extent_walk_done_i {input 0.50 0.01 {}}
-    ingress_extent_drop_i {input 0.50 0.01 {}}
-    ingress_extent_idle_i {input 0.35 0.01 {extent_ingress_stall_o}}
-    ingress_extent_lookup_i {input 0.65 0.01 {}}
-    regs_extent_command_i {input 0.50 0.01 {}}
-    regs_extent_command_valid_i {input 0.50 0.01 {}}
-    regs_extent_trace_base_i {input 0.35 0.01 {}}
+    extent_filter_reverse_o {output 0.50 -0.05 {}}
+    extent_filter_walk_o {output 0.50 -0.05 {}}
+    extent_ingress_result_o {output 0.50 -0.05 {}}
+    extent_ingress_stall_o {output 0.50 -0.05 {}}
+    extent_ingress_write_pending_o {output 0.50 -0.05 {}}
+    extent_init_done_o {output 0.50 -0.05 {}}
+    extent_regs_done_o {output 0.50 -0.05 {}}
+    extent_regs_state_o {output 0.50 -0.05 {}}
+    filter_extent_walk_done_i {input 0.50 0.05 {}}
+    ingress_extent_drop_i {input 0.50 0.05 {}}
+    ingress_extent_idle_i {input 0.35 0.05 {extent_ingress_stall_o}}
+    ingress_extent_lookup_i {input 0.65 0.05 {}}
+    regs_extent_command_i {input 0.50 0.05 {}}
+    regs_extent_command_valid_i {input 0.50 0.05 {}}
+    regs_extent_trace_base_i {input 0.35 0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    tracker_extent_done_i {input 0.50 0.01 {}}
+    tracker_extent_done_i {input 0.50 0.05 {}}
   }
   edg_filter {
-    arbiter_filter_grant_i {input 0.50 0.01 {}}
-    extent_filter_reverse_i {input 0.50 0.01 {}}
-    filter_arbiter_evict_o {output 0.65 -0.01 {}}
-    filter_arbiter_slots_o {output 0.65 -0.01 {}}
-    filter_arbiter_walk_o {output 0.65 -0.01 {}}
-    filter_regs_event_o {output 0.50 -0.01 {}}
-    filter_tracker_plan_o {output 0.50 -0.01 {}}
-    filter_walk_done_o {output 0.50 -0.01 {}}
-    filter_walk_status_o {output 0.50 -0.01 {}}
-    ingress_filter_fatal_i {input 0.50 0.01 {}}
-    replay_filter_active_i {input 0.50 0.01 {}}
+    arbiter_filter_grant_i {input 0.50 0.05 {}}
+    extent_filter_reverse_i {input 0.50 0.05 {}}
+    filter_arbiter_evict_o {output 0.65 -0.05 {}}
+    filter_arbiter_slots_o {output 0.65 -0.05 {}}
+    filter_arbiter_walk_o {output 0.65 -0.05 {}}
+    filter_regs_event_o {output 0.50 -0.05 {}}
+    filter_tracker_plan_o {output 0.50 -0.05 {}}
+    filter_walk_done_o {output 0.50 -0.05 {}}
+    filter_walk_status_o {output 0.50 -0.05 {}}
+    ingress_filter_fatal_i {input 0.50 0.05 {}}
+    replay_filter_active_i {input 0.50 0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    tracker_filter_evicted_i {input 0.50 0.01 {}}
-    walk_filter_start_i {input 0.65 0.01 {}}
+    tracker_filter_evicted_i {input 0.50 0.05 {}}
+    walk_filter_start_i {input 0.65 0.05 {}}
   }
   edg_hazard {
-    arbiter_hazard_grant_i {input 0.50 0.01 {}}
-    hazard_arbiter_ready_o {output 0.50 -0.01 {}}
-    hazard_tracker_issue_o {output 0.65 -0.01 {}}
-    hazard_tracker_release_o {output 0.35 -0.01 {}}
+    arbiter_hazard_grant_i {input 0.50 0.05 {}}
+    hazard_arbiter_ready_o {output 0.50 -0.05 {}}
+    hazard_tracker_issue_o {output 0.65 -0.05 {}}
+    hazard_tracker_release_o {output 0.35 -0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    tracker_hazard_complete_i {input 0.50 0.01 {}}
-    tracker_hazard_issue_ready_i {input 0.50 0.01 {hazard_tracker_release_o}}
+    tracker_hazard_complete_i {input 0.50 0.05 {}}
+    tracker_hazard_issue_ready_i {input 0.50 0.05 {hazard_tracker_release_o}}
   }
   edg_ingress {
-    arbiter_ingress_pop_i {input 0.65 0.01 {}}
-    extent_ingress_init_done_i {input 0.50 0.01 {}}
-    extent_ingress_result_i {input 0.50 0.01 {}}
-    extent_ingress_stall_i {input 0.50 0.01 {ingress_extent_lookup_o}}
-    extent_ingress_write_pending_i {input 0.50 0.01 {}}
-    filter_ingress_walk_done_i {input 0.50 0.01 {}}
+    arbiter_ingress_pop_i {input 0.65 0.05 {}}
+    extent_ingress_init_done_i {input 0.50 0.05 {}}
+    extent_ingress_result_i {input 0.50 0.05 {}}
+    extent_ingress_stall_i {input 0.50 0.05 {ingress_extent_lookup_o}}
+    extent_ingress_write_pending_i {input 0.50 0.05 {}}
+    filter_ingress_walk_done_i {input 0.50 0.05 {}}
     host_pool_link_up_i {input 0.30 0.05 {}}
     host_pool_req_data_i {input 0.30 0.05 {}}
     host_pool_req_line_i {input 0.30 0.05 {}}
@@ -103,44 +103,44 @@ set unit_budgets {
     host_pool_req_snoop_id_i {input 0.30 0.05 {}}
     host_pool_req_tag_i {input 0.30 0.05 {}}
     host_pool_req_valid_i {input 0.30 0.05 {}}
-    ingress_arbiter_head_o {output 0.65 -0.01 {}}
-    ingress_extent_drop_o {output 0.50 -0.01 {}}
-    ingress_extent_idle_o {output 0.65 -0.01 {}}
-    ingress_extent_lookup_o {output 0.35 -0.01 {}}
-    ingress_fatal_o {output 0.50 -0.01 {}}
-    ingress_filter_fatal_walk_o {output 0.50 -0.01 {}}
-    ingress_qos_backpressed_o {output 0.50 -0.01 {}}
-    ingress_regs_request_o {output 0.50 -0.01 {}}
-    ingress_regs_state_o {output 0.50 -0.01 {}}
-    ingress_response_error_o {output 0.50 -0.01 {}}
-    ingress_trace_trigger_o {output 0.50 -0.01 {}}
-    ingress_tracker_answer_o {output 0.50 -0.01 {}}
-    ingress_tracker_wdata_o {output 0.65 -0.01 {}}
-    pool_host_active_o {output 0.65 -0.01 {}}
+    ingress_arbiter_head_o {output 0.65 -0.05 {}}
+    ingress_extent_drop_o {output 0.50 -0.05 {}}
+    ingress_extent_idle_o {output 0.65 -0.05 {}}
+    ingress_extent_lookup_o {output 0.35 -0.05 {}}
+    ingress_fatal_o {output 0.50 -0.05 {}}
+    ingress_filter_fatal_walk_o {output 0.50 -0.05 {}}
+    ingress_qos_backpressed_o {output 0.50 -0.05 {}}
+    ingress_regs_request_o {output 0.50 -0.05 {}}
+    ingress_regs_state_o {output 0.50 -0.05 {}}
+    ingress_response_error_o {output 0.50 -0.05 {}}
+    ingress_trace_trigger_o {output 0.50 -0.05 {}}
+    ingress_tracker_answer_o {output 0.50 -0.05 {}}
+    ingress_tracker_wdata_o {output 0.65 -0.05 {}}
+    pool_host_active_o {output 0.65 -0.05 {}}
     pool_host_read_credit_o {output 0.30 0.05 {}}
     pool_host_write_credit_o {output 0.30 0.05 {}}
-    regs_ingress_config_i {input 0.35 0.01 {}}
-    regs_ingress_restart_i {input 0.50 0.01 {}}
-    regs_ingress_snoop_timeout_i {input 0.35 0.01 {}}
-    regs_ingress_time_i {input 0.50 0.01 {}}
-    regs_ingress_trace_base_i {input 0.35 0.01 {}}
-    response_ingress_credit_overflow_i {input 0.50 0.01 {}}
-    response_ingress_error_pop_i {input 0.50 0.01 {}}
-    response_ingress_release_i {input 0.50 0.01 {}}
-    response_ingress_snoop_held_i {input 0.55 0.01 {}}
-    response_ingress_snoop_i {input 0.65 0.01 {}}
-    response_ingress_timeout_i {input 0.50 0.01 {}}
+    regs_ingress_config_i {input 0.35 0.05 {}}
+    regs_ingress_restart_i {input 0.50 0.05 {}}
+    regs_ingress_snoop_timeout_i {input 0.35 0.05 {}}
+    regs_ingress_time_i {input 0.50 0.05 {}}
+    regs_ingress_trace_base_i {input 0.35 0.05 {}}
+    response_ingress_credit_overflow_i {input 0.50 0.05 {}}
+    response_ingress_error_pop_i {input 0.50 0.05 {}}
+    response_ingress_release_i {input 0.50 0.05 {}}
+    response_ingress_snoop_held_i {input 0.55 0.05 {}}
+    response_ingress_snoop_i {input 0.65 0.05 {}}
+    response_ingress_timeout_i {input 0.50 0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    trace_ingress_arm_i {input 0.65 0.01 {}}
-    tracker_ingress_wdata_read_i {input 0.65 0.01 {}}
+    trace_ingress_arm_i {input 0.65 0.05 {}}
+    tracker_ingress_wdata_read_i {input 0.65 0.05 {}}
   }
   edg_qos {
-    arbiter_qos_grant_i {input 0.50 0.01 {}}
-    ingress_qos_backpressed_i {input 0.50 0.01 {}}
-    qos_arbiter_max_ok_o {output 0.50 -0.01 {}}
-    qos_arbiter_min_ok_o {output 0.50 -0.01 {}}
-    qos_response_load_class_o {output 0.50 -0.01 {}}
-    regs_qos_config_i {input 0.35 0.01 {}}
+    arbiter_qos_grant_i {input 0.50 0.05 {}}
+    ingress_qos_backpressed_i {input 0.50 0.05 {}}
+    qos_arbiter_max_ok_o {output 0.50 -0.05 {}}
+    qos_arbiter_min_ok_o {output 0.50 -0.05 {}}
+    qos_response_load_class_o {output 0.50 -0.05 {}}
+    regs_qos_config_i {input 0.35 0.05 {}}
     rst_n {input 0.50 0.01 {}}
   }
   edg_regs {
@@ -154,84 +154,84 @@ set unit_budgets {
     apb_pstrb_i {input 0.30 0.05 {}}
     apb_pwdata_i {input 0.30 0.05 {}}
     apb_pwrite_i {input 0.30 0.05 {}}
-    extent_init_done_i {input 0.50 0.01 {}}
-    extent_regs_done_i {input 0.50 0.01 {}}
-    extent_regs_state_i {input 0.50 0.01 {}}
-    filter_regs_event_i {input 0.50 0.01 {}}
-    filter_regs_walk_status_i {input 0.50 0.01 {}}
-    ingress_regs_request_i {input 0.50 0.01 {}}
-    ingress_regs_state_i {input 0.50 0.01 {}}
-    log_regs_counters_i {input 0.50 0.01 {}}
-    log_regs_failed_read_i {input 0.50 0.01 {}}
+    extent_init_done_i {input 0.50 0.05 {}}
+    extent_regs_done_i {input 0.50 0.05 {}}
+    extent_regs_state_i {input 0.50 0.05 {}}
+    filter_regs_event_i {input 0.50 0.05 {}}
+    filter_regs_walk_status_i {input 0.50 0.05 {}}
+    ingress_regs_request_i {input 0.50 0.05 {}}
+    ingress_regs_state_i {input 0.50 0.05 {}}
+    log_regs_counters_i {input 0.50 0.05 {}}
+    log_regs_failed_read_i {input 0.50 0.05 {}}
     pool_irq_o {output 0.30 0.05 {}}
-    regs_config_o {output 0.65 -0.01 {}}
-    regs_extent_command_o {output 0.50 -0.01 {}}
-    regs_extent_command_valid_o {output 0.50 -0.01 {}}
-    regs_ingress_restart_o {output 0.50 -0.01 {}}
-    regs_replay_length_o {output 0.50 -0.01 {}}
-    regs_replay_timeout_o {output 0.50 -0.01 {}}
-    regs_time_o {output 0.50 -0.01 {}}
-    regs_trace_command_o {output 0.65 -0.01 {}}
-    regs_trace_config_o {output 0.50 -0.01 {}}
-    replay_regs_diverged_i {input 0.50 0.01 {}}
-    replay_regs_divergence_i {input 0.50 0.01 {}}
-    replay_regs_done_i {input 0.50 0.01 {}}
-    replay_regs_status_i {input 0.50 0.01 {}}
-    response_regs_event_i {input 0.65 0.01 {}}
-    response_regs_snoops_i {input 0.50 0.01 {}}
+    regs_config_o {output 0.65 -0.05 {}}
+    regs_extent_command_o {output 0.50 -0.05 {}}
+    regs_extent_command_valid_o {output 0.50 -0.05 {}}
+    regs_ingress_restart_o {output 0.50 -0.05 {}}
+    regs_replay_length_o {output 0.50 -0.05 {}}
+    regs_replay_timeout_o {output 0.50 -0.05 {}}
+    regs_time_o {output 0.50 -0.05 {}}
+    regs_trace_command_o {output 0.65 -0.05 {}}
+    regs_trace_config_o {output 0.50 -0.05 {}}
+    replay_regs_diverged_i {input 0.50 0.05 {}}
+    replay_regs_divergence_i {input 0.50 0.05 {}}
+    replay_regs_done_i {input 0.50 0.05 {}}
+    replay_regs_status_i {input 0.50 0.05 {}}
+    response_regs_event_i {input 0.65 0.05 {}}
+    response_regs_snoops_i {input 0.50 0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    trace_regs_status_i {input 0.65 0.01 {}}
-    trace_regs_stopped_i {input 0.50 0.01 {}}
-    tracker_regs_coherent_i {input 0.50 0.01 {}}
-    tracker_regs_event_i {input 0.50 0.01 {}}
+    trace_regs_status_i {input 0.65 0.05 {}}
+    trace_regs_stopped_i {input 0.50 0.05 {}}
+    tracker_regs_coherent_i {input 0.50 0.05 {}}
+    tracker_regs_event_i {input 0.50 0.05 {}}
   }
   edg_replay_control {
-    extent_replay_busy_i {input 0.50 0.01 {}}
-    filter_replay_evict_i {input 0.35 0.01 {}}
-    filter_replay_slots_i {input 0.35 0.01 {}}
-    filter_replay_walk_status_i {input 0.50 0.01 {}}
-    ingress_replay_state_i {input 0.50 0.01 {}}
-    log_replay_state_i {input 0.50 0.01 {}}
-    regs_replay_command_i {input 0.35 0.01 {}}
-    regs_replay_log_reserve_i {input 0.35 0.01 {}}
-    regs_replay_trace_base_i {input 0.35 0.01 {}}
-    replay_channel_command_o {output 0.65 -0.01 {}}
-    replay_control_state_i {input 0.65 0.01 {}}
-    replay_regs_diverged_o {output 0.50 -0.01 {}}
-    replay_regs_divergence_o {output 0.50 -0.01 {}}
-    replay_regs_done_o {output 0.50 -0.01 {}}
-    replay_regs_status_o {output 0.50 -0.01 {}}
-    replay_trace_active_o {output 0.65 -0.01 {}}
+    extent_replay_busy_i {input 0.50 0.05 {}}
+    filter_replay_evict_i {input 0.35 0.05 {}}
+    filter_replay_slots_i {input 0.35 0.05 {}}
+    filter_replay_walk_status_i {input 0.50 0.05 {}}
+    ingress_replay_state_i {input 0.50 0.05 {}}
+    log_replay_state_i {input 0.50 0.05 {}}
+    regs_replay_command_i {input 0.35 0.05 {}}
+    regs_replay_log_reserve_i {input 0.35 0.05 {}}
+    regs_replay_trace_base_i {input 0.35 0.05 {}}
+    replay_channel_command_o {output 0.65 -0.05 {}}
+    replay_control_state_i {input 0.65 0.05 {}}
+    replay_regs_diverged_o {output 0.50 -0.05 {}}
+    replay_regs_divergence_o {output 0.50 -0.05 {}}
+    replay_regs_done_o {output 0.50 -0.05 {}}
+    replay_regs_status_o {output 0.50 -0.05 {}}
+    replay_trace_active_o {output 0.65 -0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    trace_replay_busy_i {input 0.50 0.01 {}}
+    trace_replay_busy_i {input 0.50 0.05 {}}
   }
   edg_replay_sequencer {
-    arbiter_replay_grant_i {input 0.65 0.01 {}}
-    filter_replay_evict_i {input 0.35 0.01 {}}
-    filter_replay_walk_done_i {input 0.50 0.01 {}}
-    ingress_replay_active_i {input 0.35 0.01 {}}
-    ingress_replay_fatal_i {input 0.50 0.01 {}}
-    ingress_replay_head_i {input 0.35 0.01 {}}
-    log_replay_line_i {input 0.35 0.01 {replay_log_pop_o}}
-    regs_replay_length_i {input 0.50 0.01 {}}
-    regs_replay_timeout_i {input 0.50 0.01 {}}
-    replay_arbiter_active_o {output 0.35 -0.01 {}}
-    replay_arbiter_host_o {output 0.50 -0.01 {}}
-    replay_arbiter_line_o {output 0.50 -0.01 {}}
-    replay_arbiter_lost_o {output 0.50 -0.01 {}}
-    replay_arbiter_opcode_o {output 0.50 -0.01 {}}
-    replay_arbiter_valid_o {output 0.35 -0.01 {}}
-    replay_control_state_o {output 0.35 -0.01 {}}
-    replay_log_done_o {output 0.35 -0.01 {}}
-    replay_log_pop_o {output 0.35 -0.01 {}}
-    replay_sequencer_command_i {input 0.35 0.01 {replay_arbiter_active_o replay_arbiter_valid_o replay_control_state_o replay_log_done_o replay_log_pop_o}}
+    arbiter_replay_grant_i {input 0.65 0.05 {}}
+    filter_replay_evict_i {input 0.35 0.05 {}}
+    filter_replay_walk_done_i {input 0.50 0.05 {}}
+    ingress_replay_active_i {input 0.35 0.05 {}}
+    ingress_replay_fatal_i {input 0.50 0.05 {}}
+    ingress_replay_head_i {input 0.35 0.05 {}}
+    log_replay_line_i {input 0.35 0.05 {replay_log_pop_o}}
+    regs_replay_length_i {input 0.50 0.05 {}}
+    regs_replay_timeout_i {input 0.50 0.05 {}}
+    replay_arbiter_active_o {output 0.35 -0.05 {}}
+    replay_arbiter_host_o {output 0.50 -0.05 {}}
+    replay_arbiter_line_o {output 0.50 -0.05 {}}
+    replay_arbiter_lost_o {output 0.50 -0.05 {}}
+    replay_arbiter_opcode_o {output 0.50 -0.05 {}}
+    replay_arbiter_valid_o {output 0.35 -0.05 {}}
+    replay_control_state_o {output 0.35 -0.05 {}}
+    replay_log_done_o {output 0.35 -0.05 {}}
+    replay_log_pop_o {output 0.35 -0.05 {}}
+    replay_sequencer_command_i {input 0.35 0.05 {replay_arbiter_active_o replay_arbiter_valid_o replay_control_state_o replay_log_done_o replay_log_pop_o}}
     rst_n {input 0.50 0.01 {}}
   }
   edg_response {
     host_pool_rsp_credit_i {input 0.30 0.05 {}}
-    ingress_active_i {input 0.35 0.01 {pool_host_rsp_valid_o response_ingress_snoop_o response_regs_event_o}}
-    ingress_fatal_i {input 0.50 0.01 {}}
-    ingress_response_error_i {input 0.50 0.01 {}}
+    ingress_active_i {input 0.35 0.05 {pool_host_rsp_valid_o response_ingress_snoop_o response_regs_event_o}}
+    ingress_fatal_i {input 0.50 0.05 {}}
+    ingress_response_error_i {input 0.50 0.05 {}}
     pool_host_rsp_data_o {output 0.30 0.05 {}}
     pool_host_rsp_error_o {output 0.30 0.05 {}}
     pool_host_rsp_line_o {output 0.30 0.05 {}}
@@ -241,74 +241,74 @@ set unit_budgets {
     pool_host_rsp_snoop_id_o {output 0.30 0.05 {}}
     pool_host_rsp_tag_o {output 0.30 0.05 {}}
     pool_host_rsp_valid_o {output 0.30 0.05 {}}
-    qos_response_load_class_i {input 0.50 0.01 {}}
-    regs_response_timeout_i {input 0.35 0.01 {}}
-    response_ingress_credit_overflow_o {output 0.50 -0.01 {}}
-    response_ingress_error_pop_o {output 0.50 -0.01 {}}
-    response_ingress_release_o {output 0.50 -0.01 {}}
-    response_ingress_snoop_held_o {output 0.50 -0.01 {}}
-    response_ingress_snoop_o {output 0.35 -0.01 {}}
-    response_ingress_timeout_o {output 0.50 -0.01 {}}
-    response_regs_event_o {output 0.35 -0.01 {}}
-    response_regs_snoops_o {output 0.50 -0.01 {}}
-    response_tracker_credit_o {output 0.50 -0.01 {}}
+    qos_response_load_class_i {input 0.50 0.05 {}}
+    regs_response_timeout_i {input 0.35 0.05 {}}
+    response_ingress_credit_overflow_o {output 0.50 -0.05 {}}
+    response_ingress_error_pop_o {output 0.50 -0.05 {}}
+    response_ingress_release_o {output 0.50 -0.05 {}}
+    response_ingress_snoop_held_o {output 0.50 -0.05 {}}
+    response_ingress_snoop_o {output 0.35 -0.05 {}}
+    response_ingress_timeout_o {output 0.50 -0.05 {}}
+    response_regs_event_o {output 0.35 -0.05 {}}
+    response_regs_snoops_o {output 0.50 -0.05 {}}
+    response_tracker_credit_o {output 0.50 -0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    tracker_response_host_i {input 0.50 0.01 {}}
-    tracker_response_i {input 0.50 0.01 {}}
+    tracker_response_host_i {input 0.50 0.05 {}}
+    tracker_response_i {input 0.50 0.05 {}}
   }
   edg_trace_control {
-    ingress_trace_trigger_i {input 0.50 0.01 {}}
-    log_trace_state_i {input 0.50 0.01 {trace_regs_status_o}}
-    regs_trace_base_i {input 0.35 0.01 {trace_ingress_arm_o}}
-    regs_trace_command_i {input 0.35 0.01 {trace_ingress_arm_o}}
-    regs_trace_config_i {input 0.50 0.01 {}}
-    regs_trace_log_reserve_i {input 0.35 0.01 {trace_ingress_arm_o}}
-    regs_trace_time_i {input 0.50 0.01 {}}
-    replay_trace_active_i {input 0.35 0.01 {trace_ingress_arm_o}}
+    ingress_trace_trigger_i {input 0.50 0.05 {}}
+    log_trace_state_i {input 0.50 0.05 {trace_regs_status_o}}
+    regs_trace_base_i {input 0.35 0.05 {trace_ingress_arm_o}}
+    regs_trace_command_i {input 0.35 0.05 {trace_ingress_arm_o}}
+    regs_trace_config_i {input 0.50 0.05 {}}
+    regs_trace_log_reserve_i {input 0.35 0.05 {trace_ingress_arm_o}}
+    regs_trace_time_i {input 0.50 0.05 {}}
+    replay_trace_active_i {input 0.35 0.05 {trace_ingress_arm_o}}
     rst_n {input 0.50 0.01 {}}
-    trace_channel_command_o {output 0.65 -0.01 {}}
-    trace_ingress_arm_o {output 0.35 -0.01 {}}
-    trace_regs_status_o {output 0.35 -0.01 {}}
-    trace_regs_stopped_o {output 0.50 -0.01 {}}
-    trace_replay_busy_o {output 0.50 -0.01 {}}
+    trace_channel_command_o {output 0.65 -0.05 {}}
+    trace_ingress_arm_o {output 0.35 -0.05 {}}
+    trace_regs_status_o {output 0.35 -0.05 {}}
+    trace_regs_stopped_o {output 0.50 -0.05 {}}
+    trace_replay_busy_o {output 0.50 -0.05 {}}
   }
   edg_trace_logger {
-    arbiter_log_commit_i {input 0.50 0.01 {}}
-    arbiter_log_grant_i {input 0.65 0.01 {}}
-    arbiter_log_next_seq_i {input 0.50 0.01 {}}
-    log_arbiter_header_o {output 0.50 -0.01 {}}
-    log_arbiter_hold_o {output 0.35 -0.01 {}}
-    log_arbiter_request_o {output 0.65 -0.01 {}}
-    log_arbiter_urgent_o {output 0.35 -0.01 {}}
-    log_regs_counters_o {output 0.50 -0.01 {}}
-    log_regs_failed_read_o {output 0.50 -0.01 {}}
-    log_replay_line_o {output 0.65 -0.01 {}}
-    log_trace_state_o {output 0.50 -0.01 {}}
-    log_tracker_wdata_o {output 0.65 -0.01 {}}
-    regs_log_time_i {input 0.50 0.01 {}}
-    regs_log_trace_base_i {input 0.35 0.01 {}}
-    replay_log_command_i {input 0.35 0.01 {}}
-    replay_log_done_i {input 0.65 0.01 {}}
-    replay_log_pop_i {input 0.65 0.01 {}}
+    arbiter_log_commit_i {input 0.50 0.05 {}}
+    arbiter_log_grant_i {input 0.65 0.05 {}}
+    arbiter_log_next_seq_i {input 0.50 0.05 {}}
+    log_arbiter_header_o {output 0.50 -0.05 {}}
+    log_arbiter_hold_o {output 0.35 -0.05 {}}
+    log_arbiter_request_o {output 0.65 -0.05 {}}
+    log_arbiter_urgent_o {output 0.35 -0.05 {}}
+    log_regs_counters_o {output 0.50 -0.05 {}}
+    log_regs_failed_read_o {output 0.50 -0.05 {}}
+    log_replay_line_o {output 0.65 -0.05 {}}
+    log_trace_state_o {output 0.50 -0.05 {}}
+    log_tracker_wdata_o {output 0.65 -0.05 {}}
+    regs_log_time_i {input 0.50 0.05 {}}
+    regs_log_trace_base_i {input 0.35 0.05 {}}
+    replay_log_command_i {input 0.35 0.05 {}}
+    replay_log_done_i {input 0.65 0.05 {}}
+    replay_log_pop_i {input 0.65 0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    trace_log_command_i {input 0.35 0.01 {log_arbiter_hold_o log_arbiter_urgent_o log_trace_state_o}}
-    tracker_log_rdata_i {input 0.50 0.01 {}}
-    tracker_log_wdata_read_i {input 0.50 0.01 {}}
-    tracker_log_write_done_i {input 0.50 0.01 {}}
-    tracker_log_write_index_i {input 0.50 0.01 {}}
-    tracker_log_write_resp_i {input 0.50 0.01 {}}
+    trace_log_command_i {input 0.35 0.05 {log_arbiter_hold_o log_arbiter_urgent_o log_trace_state_o}}
+    tracker_log_rdata_i {input 0.50 0.05 {}}
+    tracker_log_wdata_read_i {input 0.50 0.05 {}}
+    tracker_log_write_done_i {input 0.50 0.05 {}}
+    tracker_log_write_index_i {input 0.50 0.05 {}}
+    tracker_log_write_resp_i {input 0.50 0.05 {}}
   }
   edg_tracker {
-    arbiter_tracker_alloc_i {input 0.65 0.01 {}}
-    arbiter_tracker_alloc_requester_i {input 0.65 0.01 {}}
-    arbiter_tracker_grant_i {input 0.50 0.01 {}}
-    filter_tracker_plan_i {input 0.50 0.01 {}}
-    hazard_tracker_issue_i {input 0.35 0.01 {tracker_hazard_issue_ready_o tracker_ingress_wdata_read_o}}
-    hazard_tracker_release_i {input 0.65 0.01 {}}
-    ingress_tracker_answer_i {input 0.55 0.01 {}}
-    ingress_tracker_fatal_i {input 0.50 0.01 {}}
-    ingress_tracker_wdata_i {input 0.35 0.01 {pool_mem_wdata_o pool_mem_wstrb_o pool_mem_wuser_o}}
-    log_tracker_wdata_i {input 0.35 0.01 {pool_mem_wdata_o pool_mem_wstrb_o pool_mem_wuser_o}}
+    arbiter_tracker_alloc_i {input 0.65 0.05 {}}
+    arbiter_tracker_alloc_requester_i {input 0.65 0.05 {}}
+    arbiter_tracker_grant_i {input 0.50 0.05 {}}
+    filter_tracker_plan_i {input 0.50 0.05 {}}
+    hazard_tracker_issue_i {input 0.35 0.05 {tracker_hazard_issue_ready_o tracker_ingress_wdata_read_o}}
+    hazard_tracker_release_i {input 0.65 0.05 {}}
+    ingress_tracker_answer_i {input 0.55 0.05 {}}
+    ingress_tracker_fatal_i {input 0.50 0.05 {}}
+    ingress_tracker_wdata_i {input 0.35 0.05 {pool_mem_wdata_o pool_mem_wstrb_o pool_mem_wuser_o}}
+    log_tracker_wdata_i {input 0.35 0.05 {pool_mem_wdata_o pool_mem_wstrb_o pool_mem_wuser_o}}
     mem_pool_arready_i {input 0.30 0.05 {}}
     mem_pool_awready_i {input 0.30 0.05 {}}
     mem_pool_bid_i {input 0.30 0.05 {}}
@@ -340,31 +340,31 @@ set unit_budgets {
     pool_mem_wstrb_o {output 0.30 0.05 {}}
     pool_mem_wuser_o {output 0.30 0.05 {}}
     pool_mem_wvalid_o {output 0.30 0.05 {}}
-    regs_tracker_cap_i {input 0.35 0.01 {}}
-    regs_tracker_evict_reserve_i {input 0.35 0.01 {}}
-    regs_tracker_log_reserve_i {input 0.35 0.01 {}}
-    regs_tracker_reserve_i {input 0.35 0.01 {}}
-    response_tracker_credit_i {input 0.50 0.01 {}}
+    regs_tracker_cap_i {input 0.35 0.05 {}}
+    regs_tracker_evict_reserve_i {input 0.35 0.05 {}}
+    regs_tracker_log_reserve_i {input 0.35 0.05 {}}
+    regs_tracker_reserve_i {input 0.35 0.05 {}}
+    response_tracker_credit_i {input 0.50 0.05 {}}
     rst_n {input 0.50 0.01 {}}
-    tracker_arbiter_entry_ok_o {output 0.65 -0.01 {}}
-    tracker_arbiter_evict_entry_ok_o {output 0.65 -0.01 {}}
-    tracker_arbiter_free_entry_o {output 0.50 -0.01 {}}
-    tracker_arbiter_log_entry_ok_o {output 0.65 -0.01 {}}
-    tracker_arbiter_second_done_o {output 0.50 -0.01 {}}
-    tracker_extent_done_o {output 0.50 -0.01 {}}
-    tracker_filter_evicted_o {output 0.50 -0.01 {}}
-    tracker_hazard_complete_o {output 0.50 -0.01 {}}
-    tracker_hazard_issue_ready_o {output 0.50 -0.01 {}}
-    tracker_ingress_snoop_held_o {output 0.50 -0.01 {}}
-    tracker_ingress_wdata_read_o {output 0.35 -0.01 {}}
-    tracker_log_rdata_o {output 0.50 -0.01 {}}
-    tracker_log_wdata_read_o {output 0.50 -0.01 {}}
-    tracker_log_write_done_o {output 0.50 -0.01 {}}
-    tracker_log_write_index_o {output 0.50 -0.01 {}}
-    tracker_log_write_resp_o {output 0.50 -0.01 {}}
-    tracker_regs_coherent_o {output 0.50 -0.01 {}}
-    tracker_regs_event_o {output 0.50 -0.01 {}}
-    tracker_response_host_o {output 0.50 -0.01 {}}
-    tracker_response_o {output 0.50 -0.01 {}}
+    tracker_arbiter_entry_ok_o {output 0.65 -0.05 {}}
+    tracker_arbiter_evict_entry_ok_o {output 0.65 -0.05 {}}
+    tracker_arbiter_free_entry_o {output 0.50 -0.05 {}}
+    tracker_arbiter_log_entry_ok_o {output 0.65 -0.05 {}}
+    tracker_arbiter_second_done_o {output 0.50 -0.05 {}}
+    tracker_extent_done_o {output 0.50 -0.05 {}}
+    tracker_filter_evicted_o {output 0.50 -0.05 {}}
+    tracker_hazard_complete_o {output 0.50 -0.05 {}}
+    tracker_hazard_issue_ready_o {output 0.50 -0.05 {}}
+    tracker_ingress_snoop_held_o {output 0.50 -0.05 {}}
+    tracker_ingress_wdata_read_o {output 0.35 -0.05 {}}
+    tracker_log_rdata_o {output 0.50 -0.05 {}}
+    tracker_log_wdata_read_o {output 0.50 -0.05 {}}
+    tracker_log_write_done_o {output 0.50 -0.05 {}}
+    tracker_log_write_index_o {output 0.50 -0.05 {}}
+    tracker_log_write_resp_o {output 0.50 -0.05 {}}
+    tracker_regs_coherent_o {output 0.50 -0.05 {}}
+    tracker_regs_event_o {output 0.50 -0.05 {}}
+    tracker_response_host_o {output 0.50 -0.05 {}}
+    tracker_response_o {output 0.50 -0.05 {}}
   }
 }
