@@ -48,6 +48,7 @@ module edg_tracker_ready
   localparam int unsigned ORDER_W = $clog2(TRACKERS + 1);
   localparam int unsigned PUSH_COUNT_W = $clog2(COMPLETE_PORTS + 1);
   localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_NODES + 1);
+  localparam int unsigned STAMP_W = 8;
 
   // A snoop waits in its host's snoop queue with the count of responses that
   // had joined the host's list before it. It moves once that many responses
@@ -80,6 +81,13 @@ module edg_tracker_ready
   logic [NUM_HOSTS-1:0] snoop_pop;
   snoop_node_t [NUM_HOSTS-1:0] snoop_head;
 
+  // list head ages, from a stamp taken as each entry joins its list
+  logic [NUM_HOSTS-1:0][STAMP_W-1:0] head_stamp_q;
+  logic [NUM_HOSTS-1:0][STAMP_W-1:0] head_age;
+  logic [  STAMP_W-1:0]              oldest_age;
+  logic [NUM_HOSTS-1:0]              oldest_d;
+  logic [NUM_HOSTS-1:0]              oldest_q;
+
   // host pick
   logic [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] credit_q;
   logic [NUM_HOSTS-1:0] credit_nonzero_q;
@@ -92,16 +100,23 @@ module edg_tracker_ready
   logic [HOST_ID_W-1:0] pick_host;
   snoop_node_t pick_node;
 
+  logic [NUM_HOSTS-1:0] pick_oldest;
+
   // A credit pulse is usable in the cycle it arrives, which shortens the
   // staging loop by one cycle.
   assign pick_request = (listed_q | snoop_listed) & (credit_nonzero_q | response_tracker_credit_i);
+
+  // The hosts with the oldest list head, and those with a snoop listed, are picked first. With
+  // round robin alone, a host that takes a quarter of a busy channel waited behind hosts with
+  // one response each, and its port idled while its responses held their tags in the lists.
+  assign pick_oldest = pick_request & (oldest_q | snoop_listed);
 
   edg_rr_arbiter #(
       .WIDTH(NUM_HOSTS)
   ) u_pick (
       .clk          (clk),
       .rst_n        (rst_n),
-      .request_i    (pick_request),
+      .request_i    ((pick_oldest != '0) ? pick_oldest : pick_request),
       .advance_i    (1'b1),
       .grant_o      (pick_grant),
       .grant_valid_o(pick_any)
@@ -306,6 +321,48 @@ module edg_tracker_ready
     for (int unsigned port = 0; port < COMPLETE_PORTS; port++) begin
       if (link_write[port]) next_q[link_address[port]] <= complete_ready_entry_i[port];
     end
+  end
+
+  // list head ages
+  logic [STAMP_W-1:0] time_q;
+  logic [STAMP_W-1:0] stamp_q[TRACKERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_q <= '0;
+    else time_q <= time_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < COMPLETE_PORTS; port++) begin
+      if (complete_ready_push_i[port]) stamp_q[complete_ready_entry_i[port]] <= time_q;
+    end
+  end
+
+  // Ages wrap after 2^STAMP_W cycles, which only reorders hosts, so a head that has waited that
+  // long still comes first within another 2^STAMP_W cycles.
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_age
+    always_ff @(posedge clk) begin
+      if (host_pop[h]) head_stamp_q[h] <= deep_q[h] ? stamp_q[second_q[h]] : time_q;
+      else if (!listed_q[h]) head_stamp_q[h] <= time_q;
+    end
+
+    assign head_age[h] = listed_q[h] ? (time_q - head_stamp_q[h]) : '0;
+  end
+
+  // oldest head, registered
+  always_comb begin
+    oldest_age = '0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (head_age[h] > oldest_age) oldest_age = head_age[h];
+    end
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      oldest_d[h] = listed_q[h] && (head_age[h] == oldest_age);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) oldest_q <= '0;
+    else oldest_q <= oldest_d;
   end
 
   // m1, buffer read and entry fields

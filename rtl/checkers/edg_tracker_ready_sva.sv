@@ -5,7 +5,8 @@ module edg_tracker_ready_sva
     parameter  int unsigned TRACKERS      = 192,
     parameter  int unsigned SNOOP_NODES   = 4,
     localparam int unsigned ENTRY_W       = (TRACKERS > 1) ? $clog2(TRACKERS) : 1,
-    localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_NODES + 1)
+    localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_NODES + 1),
+    parameter  int unsigned STAMP_W       = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,12 @@ module edg_tracker_ready_sva
     input snoop_t [     NUM_HOSTS-1:0]                    sequencer_ready_snoop_i,
     input logic   [     NUM_HOSTS-1:0]                    ready_sequencer_snoop_room_o,
     input logic   [     NUM_HOSTS-1:0][SNOOP_COUNT_W-1:0] snoop_count,
+
+    // list heads and their ages
+    input logic [NUM_HOSTS-1:0]               listed_q,
+    input logic [NUM_HOSTS-1:0][ENTRY_W-1:0]  head_q,
+    input logic [NUM_HOSTS-1:0][STAMP_W-1:0]  head_stamp_q,
+    input logic [  STAMP_W-1:0]               entry_stamp  [TRACKERS],
 
     // moves
     input logic                        move1_valid_q,
@@ -159,12 +166,19 @@ module edg_tracker_ready_sva
   a_message_from_move :
   assert property (tracker_response_o.valid |-> $past(move_any));
 
+  // the age of a list is the age of its head entry
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_head_stamp
+    a_head_stamp :
+    assert property (listed_q[h] |-> head_stamp_q[h] == entry_stamp[head_q[h]]);
+  end
+
 endmodule
 
 bind edg_tracker_ready edg_tracker_ready_sva #(
     .NUM_HOSTS  (NUM_HOSTS),
     .TRACKERS   (TRACKERS),
-    .SNOOP_NODES(SNOOP_NODES)
+    .SNOOP_NODES(SNOOP_NODES),
+    .STAMP_W    (STAMP_W)
 ) u_tracker_ready_sva (
     .clk                         (clk),
     .rst_n                       (rst_n),
@@ -174,6 +188,10 @@ bind edg_tracker_ready edg_tracker_ready_sva #(
     .sequencer_ready_snoop_i     (sequencer_ready_snoop_i),
     .ready_sequencer_snoop_room_o(ready_sequencer_snoop_room_o),
     .snoop_count                 (snoop_count),
+    .listed_q                    (listed_q),
+    .head_q                      (head_q),
+    .head_stamp_q                (head_stamp_q),
+    .entry_stamp                 (stamp_q),
     .move1_valid_q               (move1_valid_q),
     .move1_snoop_q               (move1_snoop_q),
     .move1_entry_q               (move1_entry_q),

@@ -351,6 +351,74 @@ module tb_edg_tracker_ready_bench
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Move order across hosts: a pick goes to a host whose listed head was the oldest in the cycle
+  // before, when such a host has a staging credit. The model keeps the join cycle of every listed
+  // response and the staging credits. Snoop moves take credits unseen here, so the credits are
+  // set again at the start of the phase that checks the order, which has no snoops.
+  localparam int unsigned AGE_LIMIT = 256;
+
+  int unsigned joined[NUM_HOSTS][$];
+  int model_credit[NUM_HOSTS];
+  logic [NUM_HOSTS-1:0] oldest_before;
+  logic check_oldest = 1'b0;
+  int unsigned oldest_checked = 0;
+  int unsigned oldest_passed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oldest_before = '0;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        joined[h].delete();
+        model_credit[h] = STAGING_DEPTH;
+      end
+    end else begin
+      logic [NUM_HOSTS-1:0] requesting;
+      logic [NUM_HOSTS-1:0] oldest_now;
+      logic young;
+      int unsigned first;
+      int unsigned host;
+
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        requesting[h] = (joined[h].size() != 0) && ((model_credit[h] > 0) || staging_credit_q[h]);
+      end
+      if (buffer_read) begin
+        host = entry_host[buffer_address];
+        if (check_oldest && ((oldest_before & requesting) != '0)) begin
+          check(oldest_before[host], $sformatf(
+                "host %0d moved while an older head of host set %b had a credit", host,
+                oldest_before & requesting));
+          oldest_checked++;
+        end else if (check_oldest) begin
+          oldest_passed++;
+        end
+      end
+
+      // the oldest heads of this cycle, which the next pick follows
+      first = cycle;
+      young = 1'b1;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        if (joined[h].size() != 0 && joined[h][0] < first) first = joined[h][0];
+      end
+      if (cycle - first >= AGE_LIMIT) young = 1'b0;
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        oldest_now[h] = young && (joined[h].size() != 0) && (joined[h][0] == first);
+      end
+      oldest_before = oldest_now;
+
+      // state for the next cycle
+      if (buffer_read) begin
+        void'(joined[host].pop_front());
+        model_credit[host]--;
+      end
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        if (staging_credit_q[h]) model_credit[h]++;
+      end
+      for (int unsigned port = 0; port < COMPLETE_PORTS; port++) begin
+        if (push_q[port]) joined[push_host_q[port]].push_back(cycle);
+      end
+    end
+  end
+
   task automatic drain(input string name, input int unsigned count);
     int unsigned start;
     start = cycle;
@@ -441,6 +509,25 @@ module tb_edg_tracker_ready_bench
       host0_cap = TRACKERS;
       drain("withheld credits", 0);
     end
+
+    // Oldest head first. Every host drains at once, and three completions a cycle keep the
+    // lists long, so heads of several ages wait while one response moves per cycle.
+    snoop_percent = 0;
+    push_percent = 0;
+    repeat (20) @(posedge clk);
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      drain_percent[h] = 100;
+      check(staged[h].size() == 0 && order[h].size() == 0, "messages left before the order phase");
+      model_credit[h] = STAGING_DEPTH;
+    end
+    check_oldest = 1'b1;
+    push_percent = 70;
+    drain("oldest first", 8000);
+    check_oldest = 1'b0;
+    $display("%s: %0d moves checked against the oldest head, %0d with no such head", build_name,
+             oldest_checked, oldest_passed);
+    check(oldest_checked > 1000, $sformatf("%0d moves checked against the oldest head",
+                                           oldest_checked));
 
     // one host alone, snoops between same-cycle responses
     pushing_host  = NUM_HOSTS - 1;
