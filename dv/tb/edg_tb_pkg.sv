@@ -1253,7 +1253,9 @@ package edg_tb_pkg;
         stale_cycles--;
         return;
       end
-      if (!active || violation_sent) return;
+      // A reset asserted at this edge is not yet seen in active, and the model has already
+      // forgotten the snoops that an answer now would name.
+      if (!active || violation_sent || reset_in_progress) return;
 
       // response credits
       if (violation == VIOLATE_RSP_CREDIT) begin
