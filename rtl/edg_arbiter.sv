@@ -89,6 +89,7 @@ module edg_arbiter
   logic                        evict_pick;
   logic                        commit_picked;
   logic                        second_pick;
+  logic   [    REQUESTERS-1:0] owed_grant;
 
   // filter terms judged at the pick
   logic   [     NUM_HOSTS-1:0] head_coherent;
@@ -144,6 +145,95 @@ module edg_arbiter
   };
   assign pick_candidate = eligible_q & pick_live_ok;
 
+  logic [SECOND_REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight;
+
+  assign requester_weight[NUM_HOSTS-1:0] = regs_arbiter_weight_i;
+  assign requester_weight[LOG_REQUESTER] = regs_arbiter_log_weight_i;
+
+  // share account
+  // A level rises by its requester's weight on each second-class grant and falls by a weight
+  // sum on the requester's own, so it stays above zero while the requester gets less than its
+  // weighted share. The open level leaves the satisfied requesters out, so what they do not
+  // take is shared by weight. The log requester's weight joins the sums only while it asks,
+  // because outside a capture it would draw every host's plain level down.
+  localparam int unsigned WEIGHT_SUM_W = WEIGHT_W + $clog2(SECOND_REQUESTERS);
+  localparam int unsigned ACCOUNT_W = WEIGHT_SUM_W + 3;
+
+  typedef logic signed [ACCOUNT_W-1:0] level_t;
+  typedef logic signed [ACCOUNT_W:0] level_step_t;
+
+  logic   [     WEIGHT_SUM_W-1:0] weight_total;
+  logic   [     WEIGHT_SUM_W-1:0] weight_open;
+  logic   [     WEIGHT_SUM_W-1:0] weight_total_q;
+  logic   [     WEIGHT_SUM_W-1:0] weight_open_q;
+  level_t                         level_limit_q;
+  level_t [SECOND_REQUESTERS-1:0] plain_level_q;
+  level_t [SECOND_REQUESTERS-1:0] open_level_q;
+  logic   [SECOND_REQUESTERS-1:0] satisfied;
+  logic   [SECOND_REQUESTERS-1:0] level_owed;
+  logic   [SECOND_REQUESTERS-1:0] account_grant;
+  logic                           account_any;
+  logic                           account_open;
+
+  always_comb begin
+    weight_total = '0;
+    weight_open  = '0;
+    for (int unsigned r = 0; r < SECOND_REQUESTERS; r++) begin
+      satisfied[r] = plain_level_q[r] > level_t'(0);
+      level_owed[r] = satisfied[r] || (open_level_q[r] > level_t'(0));
+      if (r != LOG_REQUESTER || log_arbiter_request_i) begin
+        weight_total = weight_total + WEIGHT_SUM_W'(requester_weight[r]);
+        if (!satisfied[r]) weight_open = weight_open + WEIGHT_SUM_W'(requester_weight[r]);
+      end
+      account_grant[r] = grant_q.valid && !grant_q.first_class &&
+          (grant_q.requester == REQUESTER_ID_W'(r));
+    end
+  end
+
+  assign account_any  = (account_grant != '0);
+  assign account_open = ((account_grant & ~satisfied) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_total_q <= '0;
+      weight_open_q  <= '0;
+      level_limit_q  <= '0;
+    end else begin
+      weight_total_q <= weight_total;
+      weight_open_q  <= weight_open;
+      level_limit_q  <= level_t'({weight_total_q, 1'b0});
+    end
+  end
+
+  // held within two weight sums either side
+  function automatic level_t level_clamp(input level_step_t value, input level_t limit);
+    if (value > level_step_t'(limit)) return limit;
+    if (value < -level_step_t'(limit)) return -limit;
+    return level_t'(value);
+  endfunction
+
+  for (genvar r = 0; r < SECOND_REQUESTERS; r++) begin : g_level
+    level_step_t weight;
+    level_step_t plain_next;
+    level_step_t open_next;
+
+    assign weight = level_step_t'({1'b0, requester_weight[r]});
+    assign plain_next = plain_level_q[r] + (account_any ? weight : level_step_t'(0)) -
+        (account_grant[r] ? level_step_t'({1'b0, weight_total_q}) : level_step_t'(0));
+    assign open_next = open_level_q[r] + (account_open ? weight : level_step_t'(0)) -
+        (account_grant[r] ? level_step_t'({1'b0, weight_open_q}) : level_step_t'(0));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plain_level_q[r] <= '0;
+        open_level_q[r]  <= '0;
+      end else begin
+        plain_level_q[r] <= level_clamp(plain_next, level_limit_q);
+        open_level_q[r]  <= satisfied[r] ? level_t'(0) : level_clamp(open_next, level_limit_q);
+      end
+    end
+  end
+
   edg_rr_arbiter #(
       .WIDTH(REQUESTERS)
   ) u_first_rr (
@@ -155,7 +245,38 @@ module edg_arbiter
       .grant_valid_o(first_valid)
   );
 
-  logic [SECOND_REQUESTERS-1:0][WEIGHT_W-1:0] requester_weight;
+  // owed round
+  // RDS and RDO heads on a coherent extent are left to the deficit rounds, or a host held by its
+  // own victim slots would be owed and take each freed slot ahead of the other hosts. The round
+  // pauses after OWED_RUN owed grants with no deficit-round grant between them, so that such a
+  // head is not held without bound.
+  localparam int unsigned OWED_RUN = 8;
+  localparam int unsigned OWED_RUN_W = $clog2(OWED_RUN + 1);
+
+  logic [SECOND_REQUESTERS-1:0] owed_request;
+  logic [SECOND_REQUESTERS-1:0] owed_rr_grant;
+  logic                         owed_any;
+  logic                         owed_valid;
+  logic [       OWED_RUN_W-1:0] owed_run_q;
+  logic                         owed_paused_q;
+
+  assign owed_request = pick_candidate[SECOND_REQUESTERS-1:0] &
+      ~first_class_q[SECOND_REQUESTERS-1:0] & level_owed & {1'b1, ~head_caches};
+  assign owed_valid   = owed_any && !owed_paused_q;
+
+  edg_rr_arbiter #(
+      .WIDTH(SECOND_REQUESTERS)
+  ) u_owed_rr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .request_i    (owed_request),
+      .advance_i    (!first_valid && !owed_paused_q),
+      .grant_o      (owed_rr_grant),
+      .grant_valid_o(owed_any)
+  );
+
+  assign owed_grant = {1'b0, owed_rr_grant};
+
   logic [SECOND_REQUESTERS-1:0]               requester_present;
   logic [SECOND_REQUESTERS-1:0]               second_request;
   logic [SECOND_REQUESTERS-1:0]               second_dwrr_grant;
@@ -167,8 +288,6 @@ module edg_arbiter
     requester_present[LOG_REQUESTER] = log_arbiter_request_i;
   end
 
-  assign requester_weight[NUM_HOSTS-1:0] = regs_arbiter_weight_i;
-  assign requester_weight[LOG_REQUESTER] = regs_arbiter_log_weight_i;
   assign second_request = pick_candidate[SECOND_REQUESTERS-1:0] &
       ~first_class_q[SECOND_REQUESTERS-1:0];
 
@@ -180,15 +299,29 @@ module edg_arbiter
       .request_i    (second_request),
       .present_i    (requester_present),
       .weight_i     (requester_weight),
-      .advance_i    (!first_valid),
+      .advance_i    (!first_valid && !owed_valid),
       .grant_o      (second_dwrr_grant),
       .grant_valid_o(second_valid)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_run_q    <= '0;
+      owed_paused_q <= 1'b0;
+    end else if (!first_valid && owed_valid) begin
+      owed_run_q    <= owed_run_q + 1'b1;
+      owed_paused_q <= (owed_run_q == OWED_RUN_W'(OWED_RUN - 1));
+    end else if (!first_valid && second_valid) begin
+      owed_run_q    <= '0;
+      owed_paused_q <= 1'b0;
+    end
+  end
+
   assign second_grant  = {1'b0, second_dwrr_grant};
-  assign pick          = first_valid ? first_grant : (second_valid ? second_grant : '0);
-  assign pick_valid    = first_valid || second_valid;
-  assign second_pick   = !first_valid && second_valid;
+  assign pick          = first_valid ? first_grant : (owed_valid ? owed_grant :
+      (second_valid ? second_grant : '0));
+  assign pick_valid    = first_valid || owed_valid || second_valid;
+  assign second_pick   = !first_valid && (owed_valid || second_valid);
   assign host_pick     = pick[NUM_HOSTS-1:0];
   assign host_picked   = (host_pick != '0);
   assign evict_pick    = pick[EVICT_REQUESTER];

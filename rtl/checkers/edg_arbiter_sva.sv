@@ -37,6 +37,7 @@ module edg_arbiter_sva
     input logic [NUM_HOSTS+1:0] first_class_q,
     input logic [NUM_HOSTS+1:0] pick,
     input logic first_valid,
+    input logic owed_valid,
     input logic [INFLIGHT_W-1:0] inflight_q,
     input logic [TIME_W-1:0] regs_arbiter_time_i,
     input trace_channel_command_t trace_arbiter_command_i,
@@ -90,7 +91,7 @@ module edg_arbiter_sva
   assign evict_granted = arbiter_tracker_alloc_o && (arbiter_tracker_alloc_requester_o == EVICT_ID);
   assign granted = {evict_granted, arbiter_log_grant_o, arbiter_ingress_pop_o};
   assign first_waiting = pick_candidate & first_class_q;
-  assign second_granted = arbiter_tracker_alloc_o && !first_valid;
+  assign second_granted = arbiter_tracker_alloc_o && !first_valid && !owed_valid;
 
   // gate match as the arbiter saw it
   logic [NUM_HOSTS-1:0] gate_match;
@@ -525,6 +526,56 @@ module edg_arbiter_sva
                     (second_wait_q == second_bound));
   end
 
+  // Owed grants to others while a second-class requester waits. Each second-class grant to
+  // another raises the waiting requester's plain level by its weight from at least minus two
+  // weight sums, the level is seen two grants late, and an owed requester waits at most one owed
+  // round.
+  localparam int unsigned OWED_W = BOUND_W + WEIGHT_W;
+
+  logic [OWED_W-1:0] weight_total;
+
+  always_comb begin
+    weight_total = '0;
+    for (int unsigned r = 0; r < SECOND_REQUESTERS; r++) begin
+      weight_total = weight_total + OWED_W'(requester_weight[r]);
+    end
+  end
+
+  for (genvar r = 0; r < SECOND_REQUESTERS; r++) begin : g_owed_wait
+    bound_t owed_wait_q;
+    logic   owed_waiting;
+    logic   owed_checked_q;
+
+    // RDS and RDO heads on a coherent extent are left to the deficit rounds
+    if (r < NUM_HOSTS) begin : g_waiting_host
+      assign owed_waiting = pick_candidate[r] && !first_class_q[r] && (requester_weight[r] != '0) &&
+          !(COHERENT && ingress_arbiter_head_i[r].header.coherent &&
+            opcode_caches(ingress_arbiter_head_i[r].header.opcode));
+    end else begin : g_waiting_log
+      assign owed_waiting = pick_candidate[r] && !first_class_q[r] && (requester_weight[r] != '0);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_wait_q    <= '0;
+        owed_checked_q <= 1'b0;
+      end else if (!owed_waiting || granted[r] || weights_changed) begin
+        owed_wait_q    <= '0;
+        owed_checked_q <= weights_settled_q && !weights_changed;
+      end else if (arbiter_tracker_alloc_o && !first_valid && owed_valid) begin
+        owed_wait_q <= owed_wait_q + 1'b1;
+      end
+    end
+
+    a_owed_wait_bound :
+    assert property (owed_checked_q && !weights_changed |->
+                     OWED_W'(owed_wait_q) * OWED_W'(requester_weight[r]) <=
+                     (weight_total << 1) + OWED_W'(NUM_HOSTS + 3) * OWED_W'(requester_weight[r]));
+
+    c_owed_wait :
+    cover property (owed_checked_q && granted[r] && (owed_wait_q != '0));
+  end
+
   // replay progress: a named host whose head matches the presented record, and whose other
   // eligibility terms hold, is granted in the next cycle unless the log requester is
   logic [NUM_HOSTS-1:0] replay_matched;
@@ -715,6 +766,7 @@ bind edg_arbiter edg_arbiter_sva #(
     .first_class_q                    (first_class_q),
     .pick                             (pick),
     .first_valid                      (first_valid),
+    .owed_valid                       (owed_valid),
     .inflight_q                       (inflight_q),
     .regs_arbiter_time_i              (regs_arbiter_time_i),
     .trace_arbiter_command_i          (trace_arbiter_command_i),

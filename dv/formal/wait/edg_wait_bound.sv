@@ -12,7 +12,7 @@ module edg_wait_bound
     input logic [FIRST_REQUESTERS-1:0]                first_class_q,
     input logic [FIRST_REQUESTERS-1:0]                pick,
     input logic                                       pick_valid,
-    input logic                                       second_pick,
+    input logic                                       round_pick,
     input logic [      REQUESTERS-1:0][ WEIGHT_W-1:0] weight,
     input logic [      REQUESTERS-1:0][DEFICIT_W-1:0] deficit,
     input logic [      REQUESTERS-1:0]                turn_pointer,
@@ -69,8 +69,9 @@ module edg_wait_bound
   end
 
   // The grants ahead of r are those the requesters from the turn pointer up to r can still take
-  // before the pointer reaches r. Each second-class grant to another lowers their sum by at least
-  // one, which is the induction step of the bound.
+  // before the pointer reaches r. Each deficit-round grant to another lowers their sum by at least
+  // one, which is the induction step of the bound. Owed grants leave the rounds alone and are
+  // bounded by the account, which the arbiter checker covers in simulation.
   count_t [      REQUESTERS-1:0] second_bound;
   count_t [      REQUESTERS-1:0] ahead;
   logic   [      REQUESTERS-1:0] second_waiting;
@@ -101,7 +102,7 @@ module edg_wait_bound
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       if (!rst_n || !second_waiting[r] || pick[r]) begin
         second_wait_q[r] <= '0;
-      end else if (second_pick) begin
+      end else if (round_pick) begin
         second_wait_q[r] <= second_wait_q[r] + 1'b1;
       end
     end
@@ -178,7 +179,7 @@ bind edg_arbiter edg_wait_bound #(
     .first_class_q (first_class_q),
     .pick          (pick),
     .pick_valid    (pick_valid),
-    .second_pick   (second_pick),
+    .round_pick    (second_pick && !owed_valid),
     .weight        (requester_weight),
     .deficit       (u_dwrr.deficit_q),
     .turn_pointer  (u_dwrr.turn_pointer_q),
