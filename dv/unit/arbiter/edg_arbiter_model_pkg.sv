@@ -1,6 +1,7 @@
 package edg_arbiter_model_pkg;
 
   localparam int MAX_REQUESTERS = 16;
+  localparam int OWED_RUN = 8;
   localparam int MAX_ENTRIES = 256;
   localparam int NONE = -1;
 
@@ -135,6 +136,19 @@ package edg_arbiter_model_pkg;
     int turn_start;
     int deficit[MAX_REQUESTERS];
 
+    // share account: plain and open levels, the weight sums and the limit as registered, the
+    // owed round and the second-class grant of the last cycle, which the levels take now
+    int plain_level[MAX_REQUESTERS];
+    int open_level[MAX_REQUESTERS];
+    int weight_total_previous;
+    int weight_open_previous;
+    int level_limit;
+    int owed_start;
+    int owed_run;
+    bit owed_paused;
+    bit owed_pick;
+    int accounted;
+
     function new(int hosts, bit coherent = 1);
       this.hosts = hosts;
       this.coherent = coherent;
@@ -181,6 +195,33 @@ package edg_arbiter_model_pkg;
       zero_start = 0;
       turn_holder = NONE;
       turn_start = 0;
+      foreach (plain_level[r]) begin
+        plain_level[r] = 0;
+        open_level[r]  = 0;
+      end
+      weight_total_previous = 0;
+      weight_open_previous = 0;
+      level_limit = 0;
+      owed_start = 0;
+      owed_run = 0;
+      owed_paused = 0;
+      owed_pick = 0;
+      accounted = NONE;
+    endfunction
+
+    function bit satisfied(int h);
+      return plain_level[h] > 0;
+    endfunction
+
+    // a requester is owed while it is satisfied or its open level is above zero
+    function bit owed(int h);
+      return satisfied(h) || open_level[h] > 0;
+    endfunction
+
+    function int clamp(int value);
+      if (value > level_limit) return level_limit;
+      if (value < -level_limit) return -level_limit;
+      return value;
     endfunction
 
     function bit caches(const ref cycle_t in, int h);
@@ -247,9 +288,23 @@ package edg_arbiter_model_pkg;
         any_weighted |= weighted_set[r];
         any_zero |= zero_set[r];
       end
+      owed_pick = 0;
       if (any_first) begin
         is_first = 1;
         return search(first_set, first_start, requesters);
+      end
+      if (!owed_paused) begin
+        bit owed_set[MAX_REQUESTERS];
+        bit any_owed = 0;
+        for (int r = 0; r < MAX_REQUESTERS; r++) begin
+          owed_set[r] = (r < second_requesters) && candidate(in, r) && !first_class[r] &&
+              owed(r) && (r == log_id || !caches(in, r));
+          any_owed |= owed_set[r];
+        end
+        if (any_owed) begin
+          owed_pick = 1;
+          return search(owed_set, owed_start, second_requesters);
+        end
       end
       if (any_weighted) begin
         if (turn_holder != NONE && weighted_set[turn_holder]) return turn_holder;
@@ -283,11 +338,21 @@ package edg_arbiter_model_pkg;
       bit gated;
       bit evict_gate_ok;
 
+      bit round = second && !owed_pick;
+
       if (picked != NONE && is_first) begin
         first_start = (picked + 1) % requesters;
+      end else if (owed_pick) begin
+        owed_start = (picked + 1) % second_requesters;
+        owed_paused = (owed_run == OWED_RUN - 1);
+        owed_run++;
       end else if (second && in.weight[picked] == 0) begin
         zero_start = (picked + 1) % second_requesters;
+        owed_run = 0;
+        owed_paused = 0;
       end else if (second) begin
+        owed_run = 0;
+        owed_paused = 0;
         // deficit round robin with one-line requests: a turn adds the weight to what is left,
         // at most two quanta in all, and each grant takes one line
         if (picked != turn_holder || deficit[picked] == 0) begin
@@ -306,7 +371,7 @@ package edg_arbiter_model_pkg;
       // a requester with nothing queued keeps no deficit
       for (int r = 0; r < second_requesters; r++) begin
         bit present = (r == log_id) ? in.log_request : in.head_valid[r];
-        bit charged = second && picked == r && in.weight[r] != 0;
+        bit charged = round && picked == r && in.weight[r] != 0;
         if (!present && !charged) begin
           deficit[r] = 0;
           if (turn_holder == r) begin
@@ -350,10 +415,41 @@ package edg_arbiter_model_pkg;
       capture_commit(in, picked);
       eligible[log_id] = in.hazard_ready && (in.log_urgent || room);
       first_class[log_id] = in.log_urgent;
+      account(in);
+      accounted = (second && picked < second_requesters) ? picked : NONE;
       replay_active_previous = in.replay_active;
       replay_fresh_previous = fresh;
       evict_gated_previous = gated;
       cycle++;
+    endfunction
+
+    // the levels take the second-class grant of the last cycle
+    function void account(const ref cycle_t in);
+      int weight_total = 0;
+      int weight_open = 0;
+      bit any = accounted != NONE;
+      bit open_grant = any && !satisfied(accounted);
+      int plain_next[MAX_REQUESTERS];
+      int open_next[MAX_REQUESTERS];
+      for (int h = 0; h < second_requesters; h++) begin
+        if (h == log_id && !in.log_request) continue;
+        weight_total += int'(in.weight[h]);
+        if (!satisfied(h)) weight_open += int'(in.weight[h]);
+      end
+      for (int h = 0; h < second_requesters; h++) begin
+        plain_next[h] = clamp(plain_level[h] + (any ? int'(in.weight[h]) : 0) -
+                              (accounted == h ? weight_total_previous : 0));
+        open_next[h] = satisfied(h) ? 0 :
+            clamp(open_level[h] + (open_grant ? int'(in.weight[h]) : 0) -
+                  (accounted == h ? weight_open_previous : 0));
+      end
+      for (int h = 0; h < second_requesters; h++) begin
+        plain_level[h] = plain_next[h];
+        open_level[h]  = open_next[h];
+      end
+      level_limit = 2 * weight_total_previous;
+      weight_total_previous = weight_total;
+      weight_open_previous = weight_open;
     endfunction
 
     function bit rule_on(const ref cycle_t in);

@@ -154,6 +154,8 @@ module tb_edg_arbiter;
   int done_percent;
   int replay_percent;
   bit saturate;
+  int light_host;
+  int light_percent;
   int unsigned weight[REQUESTERS];
   int unsigned inflight_limit;
   int latency_min;
@@ -290,6 +292,10 @@ module tb_edg_arbiter;
   int worst_wait;
   bit measuring;
   longint unsigned measured_grants[REQUESTERS];
+  int light_arrivals;
+  int owed_grants;
+  int owed_pauses;
+  bit owed_paused_seen;
   longint unsigned measured_cycles;
   int cycle_count = 0;
   bit release_pending = 1'b0;
@@ -1079,12 +1085,20 @@ module tb_edg_arbiter;
     end
 
     for (int h = 0; h < int'(NUM_HOSTS); h++) begin
-      if (saturate) begin
+      if (h == light_host) begin
+        if (host_queue[h].size() < QUEUE_DEPTH && chance(light_percent)) begin
+          host_queue[h].push_back(new_request(h));
+          light_arrivals++;
+        end
+      end else if (saturate) begin
         while (host_queue[h].size() < QUEUE_DEPTH) host_queue[h].push_back(new_request(h));
       end else if (host_queue[h].size() < QUEUE_DEPTH && chance(arrive_percent)) begin
         host_queue[h].push_back(new_request(h));
       end
     end
+    if (rst_n && picked != NONE && model.owed_pick) owed_grants++;
+    if (rst_n && model.owed_paused && !owed_paused_seen) owed_pauses++;
+    owed_paused_seen = rst_n && model.owed_paused;
     if (log_queue.size() < LOG_QUEUE_DEPTH && chance(log_arrive_percent)) begin
       log_queue.push_back(random_header());
     end
@@ -1368,6 +1382,62 @@ module tb_edg_arbiter;
           $sformatf("requester %0d share %0.4f outside 3%% of %0.4f", r, share, target));
     end
     log_queue.delete();
+  endtask
+
+  // A weight-8 host that asks for less than its share is owed, so it takes every line it asks
+  // for while weight-1 hosts saturate. Then every host starts at once after an idle spell, so
+  // several owed hosts take enough owed grants in a row to pause the owed round.
+  task automatic case_owed_round();
+    int queued_most = 0;
+    arrive_percent = 0;
+    max_ok_percent = 100;
+    min_ok_percent = 0;
+    entry_ok_percent = 100;
+    hazard_percent = 100;
+    hold_percent = 0;
+    log_arrive_percent = 0;
+    urgent_percent = 0;
+    done_percent = 100;
+    replay_percent = 0;
+    line_mode = LINES_RANDOM;
+    latency_min = 10;
+    latency_max = 40;
+    inflight_limit = (1 << INFLIGHT_W) - 1;
+    filter_quiet();
+    foreach (weight[r]) weight[r] = 1;
+    weight[0] = 8;
+    log_queue.delete();
+    saturate = 1'b1;
+    light_host = 0;
+    light_percent = 15;
+    repeat (FAIRNESS_WARMUP) run_cycle();
+    foreach (measured_grants[r]) measured_grants[r] = 0;
+    light_arrivals = host_queue[0].size();
+    owed_grants = 0;
+    measuring = 1'b1;
+    repeat (20 * PHASE_CYCLES) begin
+      run_cycle();
+      if (host_queue[0].size() > queued_most) queued_most = host_queue[0].size();
+    end
+    measuring = 1'b0;
+    $display("owed round: light host %0d arrivals, %0d grants, at most %0d queued, %0d owed grants",
+             light_arrivals, measured_grants[0], queued_most, owed_grants);
+    check(owed_grants > 0, "the light host was owed");
+    check(longint'(light_arrivals) - longint'(measured_grants[0]) <= longint'(queued_most),
+          $sformatf("light host took %0d of %0d lines", measured_grants[0], light_arrivals));
+    light_host = -1;
+
+    owed_pauses = 0;
+    repeat (4) begin
+      saturate = 1'b0;
+      drain_queues();
+      repeat (PHASE_CYCLES / 2) run_cycle();
+      saturate = 1'b1;
+      repeat (PHASE_CYCLES / 2) run_cycle();
+    end
+    check(owed_pauses > 0, "the owed round paused");
+    saturate = 1'b0;
+    drain_queues();
   endtask
 
   // directed cases: one quiet channel, every gate open, fixed memory latency
@@ -2073,6 +2143,12 @@ module tb_edg_arbiter;
   initial begin
     model = new(NUM_HOSTS, COHERENT);
     rst_n = 1'b0;
+    light_host = -1;
+    light_percent = 0;
+    light_arrivals = 0;
+    owed_grants = 0;
+    owed_pauses = 0;
+    owed_paused_seen = 1'b0;
     gate_manual = 1'b0;
     walk_victims_min = 0;
     walk_lookup_grants = 0;
@@ -2162,6 +2238,7 @@ module tb_edg_arbiter;
     end
 
     // weighted shares
+    case_owed_round();
     fairness(1'b0, 0, FAIRNESS_CYCLES);
     fairness(1'b0, FAIRNESS_NOISE, FAIRNESS_CYCLES);
     fairness(1'b1, 0, FAIRNESS_CYCLES / 5);
