@@ -900,7 +900,10 @@ tasks or comments of the bench.
        without an early stop, case_late_precut, case_stop_pick and case_collisions, the
        filter cases case_evict_pace, case_evict_entry_limit, case_evict_capture_rule,
        case_slot_hold (DR32), case_walk_alternation, case_replay_evict and
-       case_capture_walk, then weighted shares within 3% without noise, with noise and with
+       case_capture_walk, case_owed_round (a weight-8 host asking for less than its share
+       takes every line it asks for beside saturating weight-1 hosts, and hosts starting at
+       once after an idle spell pause the owed round), then weighted shares within 3% without
+       noise, with noise and with
        the log requester, and every kind of grant (first class, log, replay, strict and
        logged) and every filter case at least once
    * - ingress
@@ -1107,8 +1110,9 @@ that the runner cannot read fails the target.
    * - wait
      - a second-class requester that is a candidate in every cycle is granted
        within the sum over the other weighted requesters of (2 x W - 1)
-       second-class grants to others, and a first-class one within NUM_HOSTS
-       first-class grants to others
+       deficit-round grants to others, and a first-class one within NUM_HOSTS
+       first-class grants to others; the bound on owed grants is not proved and
+       is checked in simulation by ``edg_arbiter_sva.a_owed_wait_bound``
      - k-induction, unbounded (k = 2), with COHERENT 1 and the filter's inputs
        free; a bounded search of depth 10 with weights of at most 3 supplies
        counterexamples; cover of depth 10
@@ -1505,6 +1509,9 @@ table and a replay start walk that takes a step.
    * - ``edg_arbiter_sva.c_second_wait_bound``
      - a weighted second-class requester granted after the longest wait that the
        Arbitration section of the specification allows
+     - ``rtl/checkers/edg_arbiter_sva.sv``
+   * - ``edg_arbiter_sva.c_owed_wait``
+     - a second-class requester granted after owed grants to others while it waited
      - ``rtl/checkers/edg_arbiter_sva.sv``
    * - ``edg_arbiter_sva.c_replay_matched_granted``
      - a queue head matching its replayed record, granted in the next cycle
