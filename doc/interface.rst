@@ -1142,6 +1142,8 @@ select      r+6    source selected, response register loaded
 port        r+7    response at the port, tag released
 ==========  =====  ============================================================================
 
+In the move stage a channel picks among the hosts that have a response or snoop listed and a free staging entry. The hosts whose oldest listed response has waited longest are picked ahead of the others, as are hosts with a snoop listed, and round robin decides among them. The ages are those of the cycle before the pick and are kept modulo 256 cycles. A host that takes a large part of a channel's responses therefore does not wait a round of the other hosts for each response while its tags are held.
+
 Protocol models
 ===============
 

@@ -952,9 +952,11 @@ tasks or comments of the bench.
      - ``tb_edg_tracker_ready``, ``dv/unit/tracker``
      - the formal, small and large builds' entry counts (4, 64 and 192) side by side, each
        with lone snoops on an idle channel, "full rate", "slow staging", "withheld
-       credits", in which host 0's snoop queue fills while the other hosts keep moving, and
-       "one host" with snoops between responses of one cycle, every host's responses and
-       snoops against the reference order of the ready list
+       credits", in which host 0's snoop queue fills while the other hosts keep moving,
+       "oldest first", in which every move must go to a host whose listed head was the
+       oldest in the cycle before when such a host holds a staging credit, and "one host"
+       with snoops between responses of one cycle, every host's responses and snoops against
+       the reference order of the ready list
    * - response
      - ``tb_edg_response``, ``dv/unit/tracker``
      - "full rate" with a quarter of the messages snoops, "throttled", the 129th response
