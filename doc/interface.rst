@@ -233,6 +233,8 @@ A write credit is returned in a cycle only while both hold:
 
 The allowances are the fields of the host CREDITS register (1 to 16 each, reset 16). The rule is evaluated in the cycle before the pulse. In that evaluation a credit counts as held from the cycle of its pulse through the cycle of the request that spends it, which counts as in ingress from the next cycle. A request in the same cycle as its credit pulse may already spend it. The rule reserves a header slot or a data slot in every channel queue for each credit held and each request in ingress, so a credited request always finds room in its own channel whatever its address. Reads and writes have separate shares of 16 headers each in the one header FIFO, and credits of each kind are returned only against their own share. Admission of one kind therefore never depends on traffic of the other, which replay relies on.
 
+Because the room is reserved in every channel, the fullest queue of a host sets the pace of its credits. A host that sends one read per cycle has about five reads held or in ingress, so its credits stop whenever one of its queues holds about 11 reads. It then sends at about four times the rate at which that channel grants it, with random addresses, while its other queues can run empty and lose their deficit round-robin turns.
+
 Response credits arrive as pulses on ``host_pool_rsp_credit_i``, and a credit pulsed in cycle t may be spent from cycle t+1. A response or a snoop is sent only while the pool holds a response credit, and spends one. The pool holds at most 128. A pulse in a cycle that starts with 128 credits held is a response credit overflow, even if a response leaves in that cycle, and makes the host fatal.
 
 Tags and outstanding requests
