@@ -420,28 +420,28 @@ Each channel grants at most one request per cycle. The pick in cycle t uses flag
 
 A candidate that was min-ok on c is first class there, and the others are second class. First-class candidates are served round robin by index, starting one past the last first-class grant, ahead of every second-class candidate. First-class grants do not touch the share account or the deficit state below, so a host receives its minimum rate and a weighted share of what remains. The eviction requester (requester NUM_HOSTS + 1, see Evictions) is always first class when it is a candidate. Queue heads are prefetched, so one host can be granted in consecutive cycles.
 
-Second-class candidates are served in two tiers. Requesters that are owed on c (see Share account) are served first, round robin by index, starting one past the last owed grant, except for a host whose head is an RDS or RDO on a coherent extent. Such a head is left to the deficit rounds, because a host held by its own victim slots takes less than its share and would otherwise take each freed slot ahead of the other hosts. The owed tier is paused after 8 owed grants on c with no deficit-round grant between them (first-class grants do not count), and resumes after the next deficit-round grant, so that those heads are granted in bounded time. Owed grants do not touch the deficit state. A requester with a short queue that takes less than its weighted share, such as a host held by its own ceiling, is therefore granted as soon as it is a candidate instead of waiting for its turn in the rounds. In a cycle without a first-class or an owed grant the channel serves every second-class candidate, owed or not, by deficit round robin. The requesters are the hosts by index, followed by the log requester (requester NUM_HOSTS). Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, or LOG_WEIGHT for the log requester, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. The channel proceeds as follows:
+Second-class candidates are served in two tiers. Requesters that are owed on c (see Share account) are served first, round robin by index, starting one past the last owed grant (at requester 0 after reset), except for a host whose head is an RDS or RDO on a coherent extent. Such a head is left to the deficit rounds, because a host held by its own victim slots takes less than its share and would otherwise take each freed slot ahead of the other hosts. The owed tier is paused after 8 owed grants on c with no deficit-round grant between them (first-class grants do not count), and resumes after the next deficit-round grant (a weight-0 grant of step 4 included), so that those heads are granted in bounded time. Owed grants do not touch the deficit state. A requester with a short queue that takes less than its weighted share, such as a host held by its own ceiling, is therefore granted within one owed round of becoming a candidate while the tier runs, instead of waiting for its turn in the rounds. In a cycle without a first-class or an owed grant the channel serves every second-class candidate, owed or not, by deficit round robin. The requesters are the hosts by index, followed by the log requester (requester NUM_HOSTS). Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, or LOG_WEIGHT for the log requester, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. The channel proceeds as follows:
 
 #. If some second-class candidate has a non-zero weight, the grant goes to the first such candidate g at or after P in cyclic index order.
 #. If a turn is running, g is P and D[g] is not zero, the turn goes on and D[g] falls by one. Otherwise g starts a turn and D[g] becomes min(D[g] + W[g], 2 x W[g] - 1) - 1.
 #. If D[g] is now zero, the turn ends and P moves to g + 1. Otherwise P is set to g and the turn is running.
 #. If no second-class candidate has a non-zero weight, the candidates with weight 0 are served round robin, one grant each, starting one past the last such grant.
 
-A turn whose holder is not a candidate when another requester is granted ends there, and the holder keeps its deficit. A requester's deficit is cleared in every cycle in which it has no head (the log requester, no request), and a turn that it holds then ends with P moved to the next requester, so that first-class grants in between cannot let it start a fresh turn in place again and again. The cap of two quanta keeps a requester that is cut short again and again from banking a long burst.
+A turn whose holder is not a candidate when the deficit rounds grant another requester ends there, and the holder keeps its deficit. A requester's deficit is cleared in every cycle in which it has no head (the log requester, no request), and a turn that it holds then ends with P moved to the next requester, so that first-class or owed grants in between cannot let it start a fresh turn in place again and again. The cap of two quanta keeps a requester that is cut short again and again from banking a long burst.
 
-While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) deficit-round grants to others before it grants h. Owed grants come in addition. There are at most 8 of them for each deficit-round grant to another and 8 before the first. For a requester h other than a host whose head is an RDS or RDO on a coherent extent there are also at most floor(2 x S / W[h]) + NUM_HOSTS + 3 of them, with S the sum of the weights of the second-class requesters, because each second-class grant to another raises the plain level of h by W[h] until h is owed. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS + 1 first-class grants to others.
+While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) deficit-round grants to others before it grants h. Owed grants come in addition. There are at most 8 of them for each deficit-round grant to another and 8 before the first. For a requester h other than a host whose head is an RDS or RDO on a coherent extent there are also at most floor(2 x S / W[h]) + NUM_HOSTS + 3 of them, with S the sum of the weights of the hosts and the log requester, because each second-class grant to another raises the plain level of h by W[h] until h is owed. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS + 1 first-class grants to others.
 
 The in-flight count of channel c holds its second-class grants from the pick until the second cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and is set near the unloaded bandwidth-delay product of a channel.
 
 Share account
 -------------
 
-Each channel keeps two signed levels per second-class requester (the hosts and the log requester), a plain level A[r] and an open level B[r], which reset to 0. W[r] is the weight of the requester as in the deficit rounds. S is the sum of W over the hosts, and over the log requester while it has a request, and S_open the same sum over those that are not satisfied, both as registered at the end of the previous cycle. A requester is satisfied on c while A[r] > 0, and owed on c while it is satisfied or B[r] > 0. A second-class grant of requester g picked in cycle t is entered at the end of cycle t+1:
+Each channel keeps two signed levels per second-class requester (the hosts and the log requester), a plain level A[r] and an open level B[r], which reset to 0. W[r] is the weight of the requester (WEIGHT, or LOG_WEIGHT). A requester is satisfied on c while A[r] > 0, and owed on c while it is satisfied or B[r] > 0. A second-class grant of requester g picked in cycle t is entered at the end of cycle t+1. S is the sum of W over the hosts, and over the log requester if it had a request, and S_open the same sum over those that were not satisfied, all as of cycle t. The rises take the weights of cycle t+1, and the test whether g is satisfied takes the levels before the entry:
 
 * A[r] rises by W[r] for every requester, and A[g] falls by S.
 * If g is not satisfied, B[r] rises by W[r] for every requester, and B[g] falls by S_open.
 
-Both levels are held within -M and M, where M is twice the S of the cycle before, and B[r] is held at 0 while the requester is satisfied. A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). A requester of weight 0 is never owed. A weight change takes effect in the account within two cycles.
+Both levels are held within -M and M in every cycle, where M is twice the S formed in cycle t-1, and B[r] is set to 0 at the end of every cycle that starts with the requester satisfied. A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the account within two cycles.
 
 Trackers
 --------
