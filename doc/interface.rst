@@ -233,6 +233,8 @@ A write credit is returned in a cycle only while both hold:
 
 The allowances are the fields of the host CREDITS register (1 to 16 each, reset 16). The rule is evaluated in the cycle before the pulse. In that evaluation a credit counts as held from the cycle of its pulse through the cycle of the request that spends it, which counts as in ingress from the next cycle. A request in the same cycle as its credit pulse may already spend it. The rule reserves a header slot or a data slot in every channel queue for each credit held and each request in ingress, so a credited request always finds room in its own channel whatever its address. Reads and writes have separate shares of 16 headers each in the one header FIFO, and credits of each kind are returned only against their own share. Admission of one kind therefore never depends on traffic of the other, which replay relies on.
 
+Because the room is reserved in every channel, the fullest queue of a host sets the pace of its credits. A host that sends one read per cycle has about five reads held or in ingress, so its credits stop whenever one of its queues holds about 11 reads. It then sends at about four times the rate at which that channel grants it, with random addresses, while its other queues can run empty and lose their deficit round-robin turns.
+
 Response credits arrive as pulses on ``host_pool_rsp_credit_i``, and a credit pulsed in cycle t may be spent from cycle t+1. A response or a snoop is sent only while the pool holds a response credit, and spends one. The pool holds at most 128. A pulse in a cycle that starts with 128 credits held is a response credit overflow, even if a response leaves in that cycle, and makes the host fatal.
 
 Tags and outstanding requests
@@ -416,20 +418,30 @@ Each channel grants at most one request per cycle. The pick in cycle t uses flag
 * for an RDS or RDO head on a coherent extent, its host has a victim slot on c that no earlier pick has reserved (see Evictions)
 * for a head on a coherent extent while a walk runs on c, no coherent head and no eviction was granted on c in cycle t-1 (see Walk)
 
-A candidate that was min-ok on c is first class there, and the others are second class. First-class candidates are served round robin by index, starting one past the last first-class grant, ahead of every second-class candidate. First-class grants do not touch the deficit state below, so a host receives its minimum rate and a weighted share of what remains. The eviction requester (requester NUM_HOSTS + 1, see Evictions) is always first class when it is a candidate. Queue heads are prefetched, so one host can be granted in consecutive cycles.
+A candidate that was min-ok on c is first class there, and the others are second class. First-class candidates are served round robin by index, starting one past the last first-class grant, ahead of every second-class candidate. First-class grants do not touch the share account or the deficit state below, so a host receives its minimum rate and a weighted share of what remains. The eviction requester (requester NUM_HOSTS + 1, see Evictions) is always first class when it is a candidate. Queue heads are prefetched, so one host can be granted in consecutive cycles.
 
-Second-class candidates are served by deficit round robin. The requesters are the hosts by index, followed by the log requester (requester NUM_HOSTS). Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, or LOG_WEIGHT for the log requester, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. In a cycle without a first-class grant the channel proceeds as follows:
+Second-class candidates are served in two tiers. Requesters that are owed on c (see Share account) are served first, round robin by index, starting one past the last owed grant (at requester 0 after reset), except for a host whose head is an RDS or RDO on a coherent extent. Such a head is left to the deficit rounds, because a host held by its own victim slots takes less than its share and would otherwise take each freed slot ahead of the other hosts. The owed tier is paused after 8 owed grants on c with no deficit-round grant between them (first-class grants do not count), and resumes after the next deficit-round grant (a weight-0 grant of step 4 included), so that those heads are granted in bounded time. Owed grants do not touch the deficit state. A requester with a short queue that takes less than its weighted share, such as a host held by its own ceiling, is therefore granted within one owed round of becoming a candidate while the tier runs, instead of waiting for its turn in the rounds. In a cycle without a first-class or an owed grant the channel serves every second-class candidate, owed or not, by deficit round robin. The requesters are the hosts by index, followed by the log requester (requester NUM_HOSTS). Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, or LOG_WEIGHT for the log requester, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. The channel proceeds as follows:
 
 #. If some second-class candidate has a non-zero weight, the grant goes to the first such candidate g at or after P in cyclic index order.
 #. If a turn is running, g is P and D[g] is not zero, the turn goes on and D[g] falls by one. Otherwise g starts a turn and D[g] becomes min(D[g] + W[g], 2 x W[g] - 1) - 1.
 #. If D[g] is now zero, the turn ends and P moves to g + 1. Otherwise P is set to g and the turn is running.
 #. If no second-class candidate has a non-zero weight, the candidates with weight 0 are served round robin, one grant each, starting one past the last such grant.
 
-A turn whose holder is not a candidate when another requester is granted ends there, and the holder keeps its deficit. A requester's deficit is cleared in every cycle in which it has no head (the log requester, no request), and a turn that it holds then ends with P moved to the next requester, so that first-class grants in between cannot let it start a fresh turn in place again and again. The cap of two quanta keeps a requester that is cut short again and again from banking a long burst.
+A turn whose holder is not a candidate when the deficit rounds grant another requester ends there, and the holder keeps its deficit. A requester's deficit is cleared in every cycle in which it has no head (the log requester, no request), and a turn that it holds then ends with P moved to the next requester, so that first-class or owed grants in between cannot let it start a fresh turn in place again and again. The cap of two quanta keeps a requester that is cut short again and again from banking a long burst.
 
-While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) second-class grants to others before it grants h. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS + 1 first-class grants to others.
+While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) deficit-round grants to others before it grants h. Owed grants come in addition. There are at most 8 of them for each deficit-round grant to another and 8 before the first. For a requester h other than a host whose head is an RDS or RDO on a coherent extent there are also at most floor(2 x S / W[h]) + NUM_HOSTS + 3 of them, with S the sum of the weights of the hosts and the log requester, because each second-class grant to another raises the plain level of h by W[h] until h is owed. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS + 1 first-class grants to others.
 
 The in-flight count of channel c holds its second-class grants from the pick until the second cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and is set near the unloaded bandwidth-delay product of a channel.
+
+Share account
+-------------
+
+Each channel keeps two signed levels per second-class requester (the hosts and the log requester), a plain level A[r] and an open level B[r], which reset to 0. W[r] is the weight of the requester (WEIGHT, or LOG_WEIGHT). A requester is satisfied on c while A[r] > 0, and owed on c while it is satisfied or B[r] > 0. A second-class grant of requester g picked in cycle t is entered at the end of cycle t+1. S is the sum of W over the hosts, and over the log requester if it had a request, and S_open the same sum over those that were not satisfied, all as of cycle t. The rises take the weights of cycle t+1, and the test whether g is satisfied takes the levels before the entry:
+
+* A[r] rises by W[r] for every requester, and A[g] falls by S.
+* If g is not satisfied, B[r] rises by W[r] for every requester, and B[g] falls by S_open.
+
+Both levels are held within -M and M in every cycle, where M is twice the S formed in cycle t-1, and B[r] is set to 0 at the end of every cycle that starts with the requester satisfied. A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the account within two cycles.
 
 Trackers
 --------
@@ -1131,6 +1143,8 @@ staging     r+5    response in the (channel, host) staging FIFO, picked, credit 
 select      r+6    source selected, response register loaded
 port        r+7    response at the port, tag released
 ==========  =====  ============================================================================
+
+In the move stage a channel picks among the hosts that have a response or snoop listed and a free staging entry. The hosts whose oldest listed response has waited longest are picked ahead of the others, as are hosts with a snoop listed, and round robin decides among them. The ages are those of the cycle before the pick and are kept modulo 256 cycles. A host that takes a large part of a channel's responses therefore does not wait a round of the other hosts for each response while its tags are held.
 
 Protocol models
 ===============
