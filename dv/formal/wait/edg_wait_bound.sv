@@ -4,7 +4,9 @@ module edg_wait_bound
     parameter int unsigned NUM_HOSTS = 2,
     localparam int unsigned REQUESTERS = NUM_HOSTS + 1,
     localparam int unsigned FIRST_REQUESTERS = NUM_HOSTS + 2,
-    localparam int unsigned DEFICIT_W = WEIGHT_W + 1
+    localparam int unsigned DEFICIT_W = WEIGHT_W + 1,
+    localparam int unsigned OWED_RUN = 8,
+    localparam int unsigned OWED_RUN_W = $clog2(OWED_RUN + 1)
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -13,6 +15,9 @@ module edg_wait_bound
     input logic [FIRST_REQUESTERS-1:0]                pick,
     input logic                                       pick_valid,
     input logic                                       round_pick,
+    input logic                                       owed_pick,
+    input logic [      OWED_RUN_W-1:0]                owed_run,
+    input logic                                       owed_paused,
     input logic [      REQUESTERS-1:0][ WEIGHT_W-1:0] weight,
     input logic [      REQUESTERS-1:0][DEFICIT_W-1:0] deficit,
     input logic [      REQUESTERS-1:0]                turn_pointer,
@@ -21,8 +26,10 @@ module edg_wait_bound
 );
 
   localparam int unsigned COUNT_W = WEIGHT_W + 4;
+  localparam int unsigned WAIT_W = COUNT_W + 4;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [WAIT_W-1:0] wait_t;
 
   function automatic int unsigned index_of(input logic [FIRST_REQUESTERS-1:0] onehot);
     int unsigned index;
@@ -70,9 +77,10 @@ module edg_wait_bound
 
   // The grants ahead of r are those the requesters from the turn pointer up to r can still take
   // before the pointer reaches r. Each deficit-round grant to another lowers their sum by at least
-  // one, which is the induction step of the bound. Owed grants leave the rounds alone and are
-  // bounded by the account, which the arbiter checker covers in simulation.
+  // one, which is the induction step of the bound. Owed grants leave the rounds alone, and the
+  // pause allows at most OWED_RUN of them after each deficit-round grant and before the first.
   count_t [      REQUESTERS-1:0] second_bound;
+  wait_t  [      REQUESTERS-1:0] whole_bound;
   count_t [      REQUESTERS-1:0] ahead;
   logic   [      REQUESTERS-1:0] second_waiting;
   logic   [FIRST_REQUESTERS-1:0] first_waiting;
@@ -91,19 +99,27 @@ module edg_wait_bound
         end
       end
       second_waiting[r] = pick_candidate[r] && !first_class_q[r] && (weight[r] != '0);
+      whole_bound[r] = wait_t'(second_bound[r]) +
+          wait_t'(OWED_RUN) * (wait_t'(second_bound[r]) + 1'b1);
     end
   end
 
   // grants to others while a requester stays a candidate of its class
   count_t [      REQUESTERS-1:0] second_wait_q;
+  wait_t  [      REQUESTERS-1:0] owed_wait_q;
+  wait_t  [      REQUESTERS-1:0] whole_wait_q;
   count_t [FIRST_REQUESTERS-1:0] first_wait_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       if (!rst_n || !second_waiting[r] || pick[r]) begin
         second_wait_q[r] <= '0;
-      end else if (round_pick) begin
-        second_wait_q[r] <= second_wait_q[r] + 1'b1;
+        owed_wait_q[r]   <= '0;
+        whole_wait_q[r]  <= '0;
+      end else begin
+        if (round_pick) second_wait_q[r] <= second_wait_q[r] + 1'b1;
+        if (owed_pick) owed_wait_q[r] <= owed_wait_q[r] + 1'b1;
+        if (round_pick || owed_pick) whole_wait_q[r] <= whole_wait_q[r] + 1'b1;
       end
     end
     for (int unsigned r = 0; r < FIRST_REQUESTERS; r++) begin
@@ -121,6 +137,10 @@ module edg_wait_bound
       a_turn_onehot : assert ($countones(turn_pointer) == 1);
       a_first_onehot : assert ($countones(first_pointer) == 1);
       a_turn_deficit : assert (!turn_active || (deficit[turn_index] != '0));
+
+      // the owed pause
+      a_owed_run : assert (owed_run <= OWED_RUN_W'(OWED_RUN));
+      a_owed_paused : assert (owed_paused == (owed_run == OWED_RUN_W'(OWED_RUN)));
     end
   end
 
@@ -130,10 +150,17 @@ module edg_wait_bound
         // weighted deficit round robin
         a_second_wait : assert (second_wait_q[r] <= second_bound[r]);
 
+        // every second-class grant to others, owed grants included
+        a_whole_wait : assert (whole_wait_q[r] <= whole_bound[r]);
+
         // lemmas for induction
         a_deficit_capped :
         assert ((count_t'(deficit[r]) + 1'b1 <= quanta(weight[r])) || (deficit[r] == '0));
         a_second_ahead : assert (second_wait_q[r] + ahead[r] <= second_bound[r]);
+        a_whole_sum : assert (whole_wait_q[r] == wait_t'(second_wait_q[r]) + owed_wait_q[r]);
+        a_owed_share :
+        assert (owed_wait_q[r] <=
+                wait_t'(OWED_RUN) * wait_t'(second_wait_q[r]) + wait_t'(owed_run));
 
         // the waits and their bounds are reached
         c_second_bound :
@@ -142,6 +169,9 @@ module edg_wait_bound
         c_second_long :
         cover (second_waiting[r] && pick[r] && (second_wait_q[r] >= count_t'(4)) &&
                                (second_wait_q[r] == second_bound[r]));
+        c_whole_bound :
+        cover (second_waiting[r] && pick[r] && (second_bound[r] != '0) &&
+                               (whole_wait_q[r] == whole_bound[r]));
       end
     end
   end
@@ -180,6 +210,9 @@ bind edg_arbiter edg_wait_bound #(
     .pick          (pick),
     .pick_valid    (pick_valid),
     .round_pick    (second_pick && !owed_valid),
+    .owed_pick     (second_pick && owed_valid),
+    .owed_run      (owed_run_q),
+    .owed_paused   (owed_paused_q),
     .weight        (requester_weight),
     .deficit       (u_dwrr.deficit_q),
     .turn_pointer  (u_dwrr.turn_pointer_q),

@@ -6,10 +6,12 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
+# a ninth owed grant in a row is counted in step 11 after reset, and the whole bound with a
+# weighted other requester is first reached in step 19
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 12
 cover: mode cover
-cover: depth 10
+cover: depth 22
 
 [engines]
 prove: smtbmc bitwuzla
@@ -25,6 +27,11 @@ bmc: read_slang --top edg_wait_harness -GWEIGHT_LIMIT=3 edg_pkg.sv edg_rr_arbite
 # outputs are left free
 select -assert-min 100 c:*u_arbiter.u_capture.*
 cutpoint c:*u_arbiter.u_capture.*
+
+# the owed flags are left free, so that the bound holds for any share account
+select -assert-count 1 w:u_arbiter.level_owed
+cutpoint w:u_arbiter.level_owed
+
 prep -top edg_wait_harness
 
 [files]
