@@ -18,6 +18,7 @@ rtl/edg_ingress_bank.sv
 rtl/edg_ingress_queue.sv
 rtl/edg_ingress.sv
 rtl/edg_qos_bucket.sv
+rtl/edg_qos_account.sv
 rtl/edg_qos.sv
 rtl/edg_arbiter_inflight.sv
 rtl/edg_arbiter_capture.sv

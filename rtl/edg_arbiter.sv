@@ -15,6 +15,8 @@ module edg_arbiter
     // eligibility
     input logic [     NUM_HOSTS-1:0]               qos_arbiter_min_ok_i,
     input logic [     NUM_HOSTS-1:0]               qos_arbiter_max_ok_i,
+    input logic [     NUM_HOSTS-1:0]               qos_arbiter_satisfied_i,
+    input logic [     NUM_HOSTS-1:0]               qos_arbiter_owed_i,
     input logic [     NUM_HOSTS-1:0]               tracker_arbiter_entry_ok_i,
     input logic                                    tracker_arbiter_log_entry_ok_i,
     input logic [  TRACKER_ID_W-1:0]               tracker_arbiter_free_entry_i,
@@ -151,11 +153,10 @@ module edg_arbiter
   assign requester_weight[LOG_REQUESTER] = regs_arbiter_log_weight_i;
 
   // share account
-  // A level rises by its requester's weight on each second-class grant and falls by a weight
-  // sum on the requester's own, so it stays above zero while the requester gets less than its
-  // weighted share. The open level leaves the satisfied requesters out, so what they do not
-  // take is shared by weight. The log requester's weight joins the sums only while it asks,
-  // because outside a capture it would draw every host's plain level down.
+  // The hosts' levels are kept for the whole pool by the QoS unit. The log requester serves one
+  // channel, so its levels are kept here against the channel's own grants, with the same rules.
+  // Its weight joins the sums only while it asks, because outside a capture it would draw every
+  // other level down.
   localparam int unsigned WEIGHT_SUM_W = WEIGHT_W + $clog2(SECOND_REQUESTERS);
   localparam int unsigned ACCOUNT_W = WEIGHT_SUM_W + 3;
 
@@ -167,31 +168,43 @@ module edg_arbiter
   logic   [     WEIGHT_SUM_W-1:0] weight_total_q;
   logic   [     WEIGHT_SUM_W-1:0] weight_open_q;
   level_t                         level_limit_q;
-  level_t [SECOND_REQUESTERS-1:0] plain_level_q;
-  level_t [SECOND_REQUESTERS-1:0] open_level_q;
+  level_t                         log_plain_level_q;
+  level_t                         log_open_level_q;
   logic   [SECOND_REQUESTERS-1:0] satisfied;
   logic   [SECOND_REQUESTERS-1:0] level_owed;
-  logic   [SECOND_REQUESTERS-1:0] account_grant;
   logic                           account_any;
   logic                           account_open;
+  logic                           account_log;
+
+  assign satisfied[NUM_HOSTS-1:0]  = qos_arbiter_satisfied_i;
+  assign level_owed[NUM_HOSTS-1:0] = qos_arbiter_owed_i;
+  assign satisfied[LOG_REQUESTER]  = log_plain_level_q > level_t'(0);
+  assign level_owed[LOG_REQUESTER] = satisfied[LOG_REQUESTER] || (log_open_level_q > level_t'(0));
 
   always_comb begin
     weight_total = '0;
     weight_open  = '0;
     for (int unsigned r = 0; r < SECOND_REQUESTERS; r++) begin
-      satisfied[r] = plain_level_q[r] > level_t'(0);
-      level_owed[r] = satisfied[r] || (open_level_q[r] > level_t'(0));
       if (r != LOG_REQUESTER || log_arbiter_request_i) begin
         weight_total = weight_total + WEIGHT_SUM_W'(requester_weight[r]);
         if (!satisfied[r]) weight_open = weight_open + WEIGHT_SUM_W'(requester_weight[r]);
       end
-      account_grant[r] = grant_q.valid && !grant_q.first_class &&
-          (grant_q.requester == REQUESTER_ID_W'(r));
     end
   end
 
-  assign account_any  = (account_grant != '0);
-  assign account_open = ((account_grant & ~satisfied) != '0);
+  always_comb begin
+    account_any  = 1'b0;
+    account_open = 1'b0;
+    for (int unsigned r = 0; r < SECOND_REQUESTERS; r++) begin
+      if (grant_q.valid && !grant_q.first_class && (grant_q.requester == REQUESTER_ID_W'(r))) begin
+        account_any  = 1'b1;
+        account_open = !satisfied[r];
+      end
+    end
+  end
+
+  assign account_log = grant_q.valid && !grant_q.first_class &&
+      (grant_q.requester == REQUESTER_ID_W'(LOG_REQUESTER));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,25 +225,24 @@ module edg_arbiter
     return level_t'(value);
   endfunction
 
-  for (genvar r = 0; r < SECOND_REQUESTERS; r++) begin : g_level
-    level_step_t weight;
-    level_step_t plain_next;
-    level_step_t open_next;
+  level_step_t log_weight;
+  level_step_t log_plain_next;
+  level_step_t log_open_next;
 
-    assign weight = level_step_t'({1'b0, requester_weight[r]});
-    assign plain_next = plain_level_q[r] + (account_any ? weight : level_step_t'(0)) -
-        (account_grant[r] ? level_step_t'({1'b0, weight_total_q}) : level_step_t'(0));
-    assign open_next = open_level_q[r] + (account_open ? weight : level_step_t'(0)) -
-        (account_grant[r] ? level_step_t'({1'b0, weight_open_q}) : level_step_t'(0));
+  assign log_weight = level_step_t'({1'b0, requester_weight[LOG_REQUESTER]});
+  assign log_plain_next = log_plain_level_q + (account_any ? log_weight : level_step_t'(0)) -
+      (account_log ? level_step_t'({1'b0, weight_total_q}) : level_step_t'(0));
+  assign log_open_next = log_open_level_q + (account_open ? log_weight : level_step_t'(0)) -
+      (account_log ? level_step_t'({1'b0, weight_open_q}) : level_step_t'(0));
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        plain_level_q[r] <= '0;
-        open_level_q[r]  <= '0;
-      end else begin
-        plain_level_q[r] <= level_clamp(plain_next, level_limit_q);
-        open_level_q[r]  <= satisfied[r] ? level_t'(0) : level_clamp(open_next, level_limit_q);
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_plain_level_q <= '0;
+      log_open_level_q  <= '0;
+    end else begin
+      log_plain_level_q <= level_clamp(log_plain_next, level_limit_q);
+      log_open_level_q  <= satisfied[LOG_REQUESTER] ? level_t'(0) :
+          level_clamp(log_open_next, level_limit_q);
     end
   end
 
@@ -260,8 +272,15 @@ module edg_arbiter
   logic [       OWED_RUN_W-1:0] owed_run_q;
   logic                         owed_paused_q;
 
+  // satisfied requesters, which take less than their weight's fraction, go first, so that a host
+  // held by its own ceiling is not held further by the requesters that share the rest
+  logic [SECOND_REQUESTERS-1:0] owed_first;
+  logic [SECOND_REQUESTERS-1:0] owed_tier;
+
   assign owed_request = pick_candidate[SECOND_REQUESTERS-1:0] &
       ~first_class_q[SECOND_REQUESTERS-1:0] & level_owed & {1'b1, ~head_caches};
+  assign owed_first   = owed_request & satisfied;
+  assign owed_tier    = (owed_first != '0) ? owed_first : owed_request;
   assign owed_valid   = owed_any && !owed_paused_q;
 
   edg_rr_arbiter #(
@@ -269,7 +288,7 @@ module edg_arbiter
   ) u_owed_rr (
       .clk          (clk),
       .rst_n        (rst_n),
-      .request_i    (owed_request),
+      .request_i    (owed_tier),
       .advance_i    (!first_valid && !owed_paused_q),
       .grant_o      (owed_rr_grant),
       .grant_valid_o(owed_any)

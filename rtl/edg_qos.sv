@@ -11,7 +11,9 @@ module edg_qos
     input  logic         [   NUM_HOSTS-1:0]                ingress_qos_backpressed_i,
     output logic         [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] qos_arbiter_min_ok_o,
     output logic         [   NUM_HOSTS-1:0]                qos_arbiter_max_ok_o,
-    output load_class_e  [   NUM_HOSTS-1:0]                qos_response_load_class_o
+    output load_class_e  [   NUM_HOSTS-1:0]                qos_response_load_class_o,
+    output logic         [   NUM_HOSTS-1:0]                qos_arbiter_satisfied_o,
+    output logic         [   NUM_HOSTS-1:0]                qos_arbiter_owed_o
 );
 
   localparam int unsigned GRANT_COUNT_W = $clog2(NUM_CHANNELS + 1);
@@ -103,6 +105,25 @@ module edg_qos
 
   assign qos_arbiter_max_ok_o = max_ok;
   assign qos_arbiter_min_ok_o = min_ok;
+
+  // share account of the pool
+  logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] weight;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) weight[h] = regs_qos_config_i[h].weight;
+  end
+
+  edg_qos_account #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_account (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .weight_i   (weight),
+      .grant_i    (arbiter_qos_grant_i),
+      .satisfied_o(qos_arbiter_satisfied_o),
+      .owed_o     (qos_arbiter_owed_o)
+  );
 
   // load class
   load_class_e [NUM_HOSTS-1:0] load_class_q;

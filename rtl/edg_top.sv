@@ -161,6 +161,8 @@ module edg_top
   // qos
   logic [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] qos_arbiter_min_ok;
   logic [NUM_HOSTS-1:0] qos_arbiter_max_ok;
+  logic [NUM_HOSTS-1:0] qos_arbiter_satisfied;
+  logic [NUM_HOSTS-1:0] qos_arbiter_owed;
   load_class_e [NUM_HOSTS-1:0] qos_response_load_class;
   host_config_t [NUM_HOSTS-1:0] regs_host_config;
   logic [NUM_HOSTS-1:0][WEIGHT_W-1:0] regs_arbiter_weight;
@@ -394,7 +396,9 @@ module edg_top
       .ingress_qos_backpressed_i(ingress_qos_backpressed),
       .qos_arbiter_min_ok_o     (qos_arbiter_min_ok),
       .qos_arbiter_max_ok_o     (qos_arbiter_max_ok),
-      .qos_response_load_class_o(qos_response_load_class)
+      .qos_response_load_class_o(qos_response_load_class),
+      .qos_arbiter_satisfied_o  (qos_arbiter_satisfied),
+      .qos_arbiter_owed_o       (qos_arbiter_owed)
   );
 
   // channel slices
@@ -533,6 +537,8 @@ module edg_top
         .arbiter_ingress_pop_o            (channel_pop),
         .qos_arbiter_min_ok_i             (qos_arbiter_min_ok[c]),
         .qos_arbiter_max_ok_i             (qos_arbiter_max_ok),
+        .qos_arbiter_satisfied_i          (qos_arbiter_satisfied),
+        .qos_arbiter_owed_i               (qos_arbiter_owed),
         .tracker_arbiter_entry_ok_i       (tracker_arbiter_entry_ok),
         .tracker_arbiter_log_entry_ok_i   (tracker_arbiter_log_entry_ok),
         .tracker_arbiter_free_entry_i     (tracker_arbiter_free_entry),

@@ -526,54 +526,46 @@ module edg_arbiter_sva
                     (second_wait_q == second_bound));
   end
 
-  // Owed grants to others while a second-class requester waits. Each second-class grant to
-  // another raises the waiting requester's plain level by its weight from at least minus two
-  // weight sums, the level is seen two grants late, and an owed requester waits at most one owed
-  // round.
-  localparam int unsigned OWED_W = BOUND_W + WEIGHT_W;
+  // Every second-class grant to others while a second-class requester waits, owed grants
+  // included. The owed round pauses after OWED_RUN grants until the next deficit-round grant, so
+  // there are at most OWED_RUN of them before each deficit-round grant to another and after the
+  // last.
+  localparam int unsigned OWED_RUN = 8;
+  localparam int unsigned WHOLE_W = BOUND_W + 4;
 
-  logic [OWED_W-1:0] weight_total;
+  for (genvar r = 0; r < SECOND_REQUESTERS; r++) begin : g_whole_wait
+    logic [WHOLE_W-1:0] round_bound;
+    logic [WHOLE_W-1:0] whole_wait_q;
+    logic               whole_waiting;
+    logic               whole_checked_q;
 
-  always_comb begin
-    weight_total = '0;
-    for (int unsigned r = 0; r < SECOND_REQUESTERS; r++) begin
-      weight_total = weight_total + OWED_W'(requester_weight[r]);
-    end
-  end
-
-  for (genvar r = 0; r < SECOND_REQUESTERS; r++) begin : g_owed_wait
-    bound_t owed_wait_q;
-    logic   owed_waiting;
-    logic   owed_checked_q;
-
-    // RDS and RDO heads on a coherent extent are left to the deficit rounds
-    if (r < NUM_HOSTS) begin : g_waiting_host
-      assign owed_waiting = pick_candidate[r] && !first_class_q[r] && (requester_weight[r] != '0) &&
-          !(COHERENT && ingress_arbiter_head_i[r].header.coherent &&
-            opcode_caches(ingress_arbiter_head_i[r].header.opcode));
-    end else begin : g_waiting_log
-      assign owed_waiting = pick_candidate[r] && !first_class_q[r] && (requester_weight[r] != '0);
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        owed_wait_q    <= '0;
-        owed_checked_q <= 1'b0;
-      end else if (!owed_waiting || granted[r] || weights_changed) begin
-        owed_wait_q    <= '0;
-        owed_checked_q <= weights_settled_q && !weights_changed;
-      end else if (arbiter_tracker_alloc_o && !first_valid && owed_valid) begin
-        owed_wait_q <= owed_wait_q + 1'b1;
+    always_comb begin
+      round_bound = '0;
+      for (int unsigned q = 0; q < SECOND_REQUESTERS; q++) begin
+        if (q != r) round_bound = round_bound + WHOLE_W'(quanta(requester_weight[q]));
       end
     end
 
-    a_owed_wait_bound :
-    assert property (owed_checked_q && !weights_changed |->
-                     OWED_W'(owed_wait_q) * OWED_W'(requester_weight[r]) <=
-                     (weight_total << 1) + OWED_W'(NUM_HOSTS + 3) * OWED_W'(requester_weight[r]));
+    assign whole_waiting = pick_candidate[r] && !first_class_q[r] && (requester_weight[r] != '0);
 
-    c_owed_wait :
-    cover property (owed_checked_q && granted[r] && (owed_wait_q != '0));
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        whole_wait_q    <= '0;
+        whole_checked_q <= 1'b0;
+      end else if (!whole_waiting || granted[r] || weights_changed) begin
+        whole_wait_q    <= '0;
+        whole_checked_q <= weights_settled_q && !weights_changed;
+      end else if (arbiter_tracker_alloc_o && !first_valid) begin
+        whole_wait_q <= whole_wait_q + 1'b1;
+      end
+    end
+
+    a_whole_wait_bound :
+    assert property (whole_checked_q && !weights_changed |->
+                     whole_wait_q <= round_bound + WHOLE_W'(OWED_RUN) * (round_bound + 1'b1));
+
+    c_whole_wait_owed :
+    cover property (whole_checked_q && granted[r] && (whole_wait_q > round_bound));
   end
 
   // replay progress: a named host whose head matches the presented record, and whose other
