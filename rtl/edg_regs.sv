@@ -74,7 +74,9 @@ module edg_regs
   localparam logic [RATE_W-1:0] MAX_RATE_RESET = RATE_W'(20'h1_0000);
   localparam logic [DEPTH_W-1:0] MAX_DEPTH_RESET = DEPTH_W'(64);
   localparam logic [DEPTH_W-1:0] MIN_DEPTH_RESET = DEPTH_W'(16);
-  localparam logic [TRACKER_COUNT_W-1:0] RESERVE_RESET = TRACKER_COUNT_W'(TRACKERS / (2 * NUM_HOSTS));
+  localparam int unsigned RESERVE_SHARE = TRACKERS / (4 * NUM_HOSTS);
+  localparam logic [TRACKER_COUNT_W-1:0] RESERVE_RESET =
+      TRACKER_COUNT_W'((RESERVE_SHARE > 1) ? RESERVE_SHARE : 1);
   localparam logic [TRACKER_COUNT_W-1:0] CAP_RESET = TRACKER_COUNT_W'(TRACKERS);
   localparam logic [CREDIT_W-1:0] READ_CREDITS_RESET = CREDIT_W'(READ_SHARE);
   localparam logic [CREDIT_W-1:0] WRITE_CREDITS_RESET = CREDIT_W'(WRITE_SHARE);

@@ -292,6 +292,11 @@ package edg_coherent_error_tests_pkg;
       return reserve > 1 ? reserve : 1;
     endfunction
 
+    // the larger of 1 and TRACKERS / (4 x NUM_HOSTS)
+    function int host_reserve_reset();
+      return env.trackers / (4 * env.hosts) > 1 ? env.trackers / (4 * env.hosts) : 1;
+    endfunction
+
     function int log_reserve_reset();
       return env.trackers * 11 / 64 > 1 ? env.trackers * 11 / 64 : 1;
     endfunction
@@ -753,10 +758,9 @@ package edg_coherent_error_tests_pkg;
       int shared;
       int most;
       reserve = reserve_written == 0 ? 1 : reserve_written;
-      shared = env.trackers - env.hosts * (env.trackers / (2 * env.hosts)) - log_reserve_reset() -
-          reserve;
+      shared = env.trackers - env.hosts * host_reserve_reset() - log_reserve_reset() - reserve;
       if (shared < 0) shared = 0;
-      most = env.trackers / (2 * env.hosts) + shared;
+      most = host_reserve_reset() + shared;
       return most < env.trackers ? most : env.trackers;
     endfunction
 

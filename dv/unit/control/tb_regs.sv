@@ -78,6 +78,8 @@ module tb_regs;
     localparam int EVICT_RESERVE_RESET_RULE =
         ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) > 1 ?
         ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) : 1;
+    localparam int RESERVE_RESET_VALUE =
+        TRACKERS / (4 * NUM_HOSTS) > 1 ? TRACKERS / (4 * NUM_HOSTS) : 1;
     localparam int CHANNEL_END = 'h400 + 'h40 * int'(NUM_CHANNELS);
     localparam int FILTER_END = 'h600 + 'h40 * int'(NUM_CHANNELS);
     localparam int SWEEP_END = 'h800;
@@ -288,7 +290,7 @@ module tb_regs;
           r = '{
               KIND_SHADOW,
               32'h01FF_01FF,
-              (32'(TRACKERS) << 16) | 32'(TRACKERS / (2 * NUM_HOSTS))
+              (32'(TRACKERS) << 16) | 32'(RESERVE_RESET_VALUE)
           };
           'h18: r = '{KIND_SHADOW, 32'h1F1F, 32'h1010};
           'h1C, 'h30, 'h34, 'h38, 'h3C: r = '{KIND_OTHER, '0, '0};
@@ -584,7 +586,7 @@ module tb_regs;
       value.max_rate        = 20'h1_0000;
       value.max_depth       = 16'd64;
       value.min_depth       = 16'd16;
-      value.tracker_reserve = TRACKER_COUNT_W'(TRACKERS / (2 * NUM_HOSTS));
+      value.tracker_reserve = TRACKER_COUNT_W'(RESERVE_RESET_VALUE);
       value.tracker_cap     = TRACKER_COUNT_W'(TRACKERS);
       value.read_credits    = CREDIT_W'(16);
       value.write_credits   = CREDIT_W'(16);
