@@ -49,6 +49,9 @@ package edg_tests_pkg;
         "fairness_read_only":       fairness(name, 100, 1000, '{8, 4, 2, 2, 1, 1, 1, 1});
         "fairness_short_latency":   fairness(name, 40, 1000, '{8, 4, 2, 2, 1, 1, 1, 1});
         "fairness_long_latency":    fairness(name, 150, 500, '{8, 4, 2, 2, 1, 1, 1, 1});
+        "fairness_low_latency":     fairness(name, 20, 500, '{8, 4, 2, 2, 1, 1, 1, 1});
+        "fairness_short_latency_mixed": fairness(name, 40, 500, '{8, 4, 2, 2, 1, 1, 1, 1});
+        "fairness_long_latency_reads": fairness(name, 150, 1000, '{8, 4, 2, 2, 1, 1, 1, 1});
         "isolation_p99":            isolation_p99();
         "utilization_uniform":      utilization_uniform();
         default: begin
