@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), a third time for capture and replay before those units were built (DR17 to DR21), a fourth time for failed log beats and the log reserve once capture and replay were built (DR22 to DR25), a fifth time for the plan of coherent sharing (DR27 to DR32), and a sixth time for the specification of coherent sharing before its RTL was written (DR33 to DR38). The last two rounds were made by reading the plan and the specification only. Every case below held for the plan or the specification, and it was fixed as stated, except DR22, whose proposed change was dropped.
+The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), a third time for capture and replay before those units were built (DR17 to DR21), a fourth time for failed log beats and the log reserve once capture and replay were built (DR22 to DR25), a fifth time for the plan of coherent sharing (DR27 to DR32), a sixth time for the specification of coherent sharing before its RTL was written (DR33 to DR38), and a seventh time for the weighted shares, from the fairness runs of the large build (DR39 and DR40). The last two rounds were made by reading the plan and the specification only. Every case below held for the plan or the specification, and it was fixed as stated, except DR22, whose proposed change was dropped.
 
 .. list-table::
    :header-rows: 1
@@ -269,3 +269,17 @@ The architecture plan was checked against concrete failing cases before design w
      - The walk of a coherent release waits until the replay has ended.
      - * dv/unit/filter testbench, case "release walk held while replay is active"
        * not reached at the top level, where no run releases a coherent extent while replay is active
+   * - DR39
+     - Eight hosts of weights 8,4,2,2,1,1,1,1 send to random lines over four channels with a memory latency of 20. A host's credits stop while its fullest channel queue holds about 11 reads, so its other queues run empty at times. On such a channel it loses its turns, and a share kept per channel lets the others take them, so hosts of weight 1 end up to 5% short and hosts of weight 2 above their share.
+     - requirement missed
+     - The share account of the hosts is kept for the whole pool, so a host that missed grants on one channel is owed on every channel and makes them up where it has heads. Owed requesters that are satisfied are served before the other owed ones, so that a host held by its own tags waits no longer than it must.
+     - * fairness_low_latency, fairness_short_latency_mixed and fairness_long_latency_reads, which miss 3% on the large build with the account kept per channel
+       * the other fairness runs, on both builds
+       * dv/unit/qos testbench, the account against a model of the rules, and dv/unit/arbiter testbench, satisfied owed candidates first
+       * wait proof (make formal), every second-class grant to others bounded with the owed flags left free
+   * - DR40
+     - With the reset values the host reserves hold half of the tracker entries and leave 47 shared on a channel of the large build. With weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the hosts of weights 8 and 4 need about 29 entries each, are refused entries whenever the shared pool runs out, and the hosts of weight 1, inside their reserves, take the grants, up to 8% above their share.
+     - requirement missed
+     - The reset reserve is the larger of 1 and TRACKERS / (4 x NUM_HOSTS), which leaves 95 entries shared on the large build.
+     - * fairness_unequal_weights and fairness_read_only on the large build
+       * reset values in the registers testbench and in check_reset_values of every top-level run

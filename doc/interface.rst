@@ -233,7 +233,7 @@ A write credit is returned in a cycle only while both hold:
 
 The allowances are the fields of the host CREDITS register (1 to 16 each, reset 16). The rule is evaluated in the cycle before the pulse. In that evaluation a credit counts as held from the cycle of its pulse through the cycle of the request that spends it, which counts as in ingress from the next cycle. A request in the same cycle as its credit pulse may already spend it. The rule reserves a header slot or a data slot in every channel queue for each credit held and each request in ingress, so a credited request always finds room in its own channel whatever its address. Reads and writes have separate shares of 16 headers each in the one header FIFO, and credits of each kind are returned only against their own share. Admission of one kind therefore never depends on traffic of the other, which replay relies on.
 
-Because the room is reserved in every channel, the fullest queue of a host sets the pace of its credits. A host that sends one read per cycle has about five reads held or in ingress, so its credits stop whenever one of its queues holds about 11 reads. It then sends at about four times the rate at which that channel grants it, with random addresses, while its other queues can run empty and lose their deficit round-robin turns.
+Because the room is reserved in every channel, the fullest queue of a host sets the pace of its credits. A host that sends one read per cycle has about five reads held or in ingress, so its credits stop whenever one of its queues holds about 11 reads. It then sends at about four times the rate at which that channel grants it, with random addresses, while its other queues can run empty and lose their deficit round-robin turns. The hosts' share account covers the pool, so the host makes up those grants on the channels where it has heads (see Share account).
 
 Response credits arrive as pulses on ``host_pool_rsp_credit_i``, and a credit pulsed in cycle t may be spent from cycle t+1. A response or a snoop is sent only while the pool holds a response credit, and spends one. The pool holds at most 128. A pulse in a cycle that starts with 128 credits held is a response credit overflow, even if a response leaves in that cycle, and makes the host fatal.
 
@@ -420,7 +420,7 @@ Each channel grants at most one request per cycle. The pick in cycle t uses flag
 
 A candidate that was min-ok on c is first class there, and the others are second class. First-class candidates are served round robin by index, starting one past the last first-class grant, ahead of every second-class candidate. First-class grants do not touch the share account or the deficit state below, so a host receives its minimum rate and a weighted share of what remains. The eviction requester (requester NUM_HOSTS + 1, see Evictions) is always first class when it is a candidate. Queue heads are prefetched, so one host can be granted in consecutive cycles.
 
-Second-class candidates are served in two tiers. Requesters that are owed on c (see Share account) are served first, round robin by index, starting one past the last owed grant (at requester 0 after reset), except for a host whose head is an RDS or RDO on a coherent extent. Such a head is left to the deficit rounds, because a host held by its own victim slots takes less than its share and would otherwise take each freed slot ahead of the other hosts. The owed tier is paused after 8 owed grants on c with no deficit-round grant between them (first-class grants do not count), and resumes after the next deficit-round grant (a weight-0 grant of step 4 included), so that those heads are granted in bounded time. Owed grants do not touch the deficit state. A requester with a short queue that takes less than its weighted share, such as a host held by its own ceiling, is therefore granted within one owed round of becoming a candidate while the tier runs, instead of waiting for its turn in the rounds. In a cycle without a first-class or an owed grant the channel serves every second-class candidate, owed or not, by deficit round robin. The requesters are the hosts by index, followed by the log requester (requester NUM_HOSTS). Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, or LOG_WEIGHT for the log requester, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. The channel proceeds as follows:
+Second-class candidates are served in two tiers. Requesters that are owed (see Share account) are served first, except for a host whose head is an RDS or RDO on a coherent extent. Among the owed candidates, those that are satisfied go ahead of the others: the owed round picks among the satisfied ones when there are any, and among all owed candidates otherwise, round robin by index with one pointer, starting one past the last owed grant (at requester 0 after reset). A host that takes less than its weight's fraction because its own ceiling holds it needs every grant without delay, since each cycle that its head waits lengthens its round trip. Such a head is left to the deficit rounds, because a host held by its own victim slots takes less than its share and would otherwise take each freed slot ahead of the other hosts. The owed tier is paused after 8 owed grants on c with no deficit-round grant between them (first-class grants do not count), and resumes after the next deficit-round grant (a weight-0 grant of step 4 included), so that those heads are granted in bounded time. Owed grants do not touch the deficit state. In a cycle without a first-class or an owed grant the channel serves every second-class candidate, owed or not, by deficit round robin. The requesters are the hosts by index, followed by the log requester (requester NUM_HOSTS). Each requester r has a deficit D[r] and a weight W[r] (WEIGHT, or LOG_WEIGHT for the log requester, read in the cycle of the pick), and the channel keeps a turn pointer P and a turn flag, which reset to requester 0 and no turn. The channel proceeds as follows:
 
 #. If some second-class candidate has a non-zero weight, the grant goes to the first such candidate g at or after P in cyclic index order.
 #. If a turn is running, g is P and D[g] is not zero, the turn goes on and D[g] falls by one. Otherwise g starts a turn and D[g] becomes min(D[g] + W[g], 2 x W[g] - 1) - 1.
@@ -429,19 +429,30 @@ Second-class candidates are served in two tiers. Requesters that are owed on c (
 
 A turn whose holder is not a candidate when the deficit rounds grant another requester ends there, and the holder keeps its deficit. A requester's deficit is cleared in every cycle in which it has no head (the log requester, no request), and a turn that it holds then ends with P moved to the next requester, so that first-class or owed grants in between cannot let it start a fresh turn in place again and again. The cap of two quanta keeps a requester that is cut short again and again from banking a long burst.
 
-While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) deficit-round grants to others before it grants h. Owed grants come in addition. There are at most 8 of them for each deficit-round grant to another and 8 before the first. For a requester h other than a host whose head is an RDS or RDO on a coherent extent there are also at most floor(2 x S / W[h]) + NUM_HOSTS + 3 of them, with S the sum of the weights of the hosts and the log requester, because each second-class grant to another raises the plain level of h by W[h] until h is owed. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS + 1 first-class grants to others.
+While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) deficit-round grants to others before it grants h. Owed grants come in addition, at most 8 for each deficit-round grant to another and 8 more, so with B that sum the channel makes at most B + 8 x (B + 1) second-class grants to others before it grants h, whatever the share account holds. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS + 1 first-class grants to others.
 
 The in-flight count of channel c holds its second-class grants from the pick until the second cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and is set near the unloaded bandwidth-delay product of a channel.
 
 Share account
 -------------
 
-Each channel keeps two signed levels per second-class requester (the hosts and the log requester), a plain level A[r] and an open level B[r], which reset to 0. W[r] is the weight of the requester (WEIGHT, or LOG_WEIGHT). A requester is satisfied on c while A[r] > 0, and owed on c while it is satisfied or B[r] > 0. A second-class grant of requester g picked in cycle t is entered at the end of cycle t+1. S is the sum of W over the hosts, and over the log requester if it had a request, and S_open the same sum over those that were not satisfied, all as of cycle t. The rises take the weights of cycle t+1, and the test whether g is satisfied takes the levels before the entry:
+The QoS unit keeps the share account of the hosts for the whole pool, and each channel keeps one for its log requester. An account holds two signed levels per requester, a plain level A[r] and an open level B[r], which reset to 0. W[r] is the weight of the requester (WEIGHT, or LOG_WEIGHT). A requester is satisfied while A[r] > 0, and owed while it is satisfied or B[r] > 0.
 
-* A[r] rises by W[r] for every requester, and A[g] falls by S.
-* If g is not satisfied, B[r] rises by W[r] for every requester, and B[g] falls by S_open.
+The hosts' account takes the second-class host grants of every channel. Let n[h] be the number of grants of host h picked in cycle t on all channels together, G the sum of n[h] over the hosts, and G_open the same sum over the hosts that are not satisfied. S is the sum of W over the hosts and S_open the same sum over the hosts that are not satisfied, both as of cycle t. The grants are entered at the end of cycle t+1, the rises take the weights of cycle t+1, and the test whether a host is satisfied takes the levels before the entry:
 
-Both levels are held within -M and M in every cycle, where M is twice the S formed in cycle t-1, and B[r] is set to 0 at the end of every cycle that starts with the requester satisfied. A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the account within two cycles.
+* A[h] rises by W[h] x G and falls by S x n[h].
+* If h is not satisfied, B[h] rises by W[h] x G_open and falls by S_open x n[h].
+
+Both levels are held within -M and M in every cycle, where M is 4 x NUM_CHANNELS times the S formed in cycle t-1, and B[h] is set to 0 at the end of every cycle that starts with the host satisfied. Grants of the log requester and the eviction requester do not enter. The flags of the levels after the entry are used by the picks of cycle t+2 on every channel.
+
+The log requester's account of channel c takes the second-class grants of c, its own and those of the hosts. A grant of requester g picked in cycle t is entered at the end of cycle t+1. Here S is the sum of the hosts' weights and LOG_WEIGHT if the log requester had a request, and S_open the same sum over the requesters that were not satisfied (a host by the flag of the hosts' account), all as of cycle t:
+
+* A[log] rises by LOG_WEIGHT, and falls by S if g is the log requester.
+* If g is not satisfied, B[log] rises by LOG_WEIGHT, and falls by S_open if g is the log requester.
+
+Both levels are held within -M and M, where M is twice the S formed in cycle t-1, and B[log] is set to 0 at the end of every cycle that starts with the log requester satisfied.
+
+A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). The hosts' account covers the pool because a host's credits are paced by its fullest channel queue (see Credits). Its other queues then run empty at times, and the grants that it misses there are made up on the channels where it has heads, since it is owed on every channel. With random addresses the grants of a host still split evenly over the channels. The limit of the hosts' levels is four weight sums per channel because up to NUM_CHANNELS grants of a host enter in one cycle and the flags are used two cycles after the pick, and a lower limit would forgive a host the grants it takes meanwhile. The log requester serves one channel, so its account is that channel's. A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the accounts within two cycles.
 
 Trackers
 --------
@@ -450,7 +461,7 @@ Each channel has TRACKERS entries. Every host has a reserve and a cap (TRACKER r
 
 * the host may take an entry only when used[h] < reserve[h], or when used[h] < cap[h] and borrowed < shared.
 
-The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is TRACKERS / (2 x NUM_HOSTS) and the reset cap is TRACKERS. Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or the larger of its cap and its reserve if that is lower.
+The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is the larger of 1 and TRACKERS / (4 x NUM_HOSTS), and the reset cap is TRACKERS. The reserves at reset thus hold a quarter of the entries, and the shared pool is large enough for the hosts whose weighted share needs more entries than their reserve (on the large build with weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the two heaviest hosts need about 29 entries on each channel). Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or the larger of its cap and its reserve if that is lower.
 
 Weighted share
 --------------
@@ -608,7 +619,7 @@ Offset      Register     Bits     Field        Access            Reset          
 +0x08       MAX_RATE     [19:0]   rate         RW shadowed       0x10000                     max bucket rate, 4.16 lines per cycle
 +0x0C       MAX_DEPTH    [15:0]   depth        RW shadowed       64                          max bucket depth in lines
 +0x10       MIN_DEPTH    [15:0]   depth        RW shadowed       16                          min bucket depth in lines, every channel
-+0x14       TRACKER      [8:0]    reserve      RW shadowed       TRACKERS / (2 x NUM_HOSTS)  tracker entries reserved per channel
++0x14       TRACKER      [8:0]    reserve      RW shadowed       see Trackers                tracker entries reserved per channel
 \                        [24:16]  cap          RW shadowed       TRACKERS                    the host borrows no shared entry while it holds this many (its reserve stays available)
 +0x18       CREDITS      [4:0]    read         RW shadowed       16                          read allowance, 1 to 16
 \                        [12:8]   write        RW shadowed       16                          write allowance, 1 to 16
