@@ -149,6 +149,19 @@ Top-level tests
      - 170
      - the same with RD and WR at memory latency 150, the loaded latency that the trackers
        are sized for
+   * - fairness_low_latency
+     - both
+     - 171
+     - the same with RD and WR at memory latency 20, where the fullest channel queue of a
+       host paces its credits and its other queues run empty at times (DR39)
+   * - fairness_short_latency_mixed
+     - both
+     - 172
+     - the same with RD and WR at memory latency 40 (DR39)
+   * - fairness_long_latency_reads
+     - both
+     - 173
+     - the same with RD only at memory latency 150 (DR39)
    * - isolation_p99
      - large
      - 15
@@ -1111,14 +1124,16 @@ that the runner cannot read fails the target.
        the tracker's queue
    * - wait
      - a second-class requester that is a candidate in every cycle is granted
-       within the sum over the other weighted requesters of (2 x W - 1)
-       deficit-round grants to others, and a first-class one within NUM_HOSTS
-       first-class grants to others; the bound on owed grants is not proved and
-       is checked in simulation by ``edg_arbiter_sva.a_owed_wait_bound``
-     - k-induction, unbounded (k = 2), with COHERENT 1 and the filter's inputs
-       free; a bounded search of depth 10 with weights of at most 3 supplies
-       counterexamples; cover of depth 10
-     - deficit_uncapped, pointer_kept, first_class_frozen
+       within B deficit-round grants to others, B being the sum over the other
+       weighted requesters of (2 x W - 1), and within B + 8 x (B + 1)
+       second-class grants to others, owed and deficit-round together; a
+       first-class one is granted within NUM_HOSTS first-class grants to others
+     - k-induction, unbounded (k = 2), with COHERENT 1, the filter's inputs free
+       and the owed flags free, so that the bound holds for any share account; a
+       bounded search of depth 12 with weights of at most 3 supplies
+       counterexamples; cover of depth 22, which reaches both bounds
+     - deficit_uncapped, pointer_kept, first_class_frozen, owed_pause_never,
+       owed_pause_late
    * - replay
      - a presented record whose named host's head matches is granted within
        the bound of the specification, otherwise the channel diverges within
@@ -1665,6 +1680,15 @@ in the report, and the run must then be taken off the file.
    * - fairness_long_latency
      - both
      - weighted shares at memory latency 150
+   * - fairness_low_latency
+     - both
+     - weighted shares at memory latency 20
+   * - fairness_short_latency_mixed
+     - both
+     - weighted shares with RD and WR at memory latency 40
+   * - fairness_long_latency_reads
+     - both
+     - weighted shares with RD only at memory latency 150
    * - isolation_p99
      - large
      - p99 read latency with seven aggressors (DR8)

@@ -564,8 +564,9 @@ module edg_arbiter_sva
     assert property (whole_checked_q && !weights_changed |->
                      whole_wait_q <= round_bound + WHOLE_W'(OWED_RUN) * (round_bound + 1'b1));
 
-    c_whole_wait_owed :
-    cover property (whole_checked_q && granted[r] && (whole_wait_q > round_bound));
+    c_owed_wait :
+    cover property (whole_checked_q && granted[r] &&
+                    (whole_wait_q > WHOLE_W'(g_second_wait[r].second_wait_q)));
   end
 
   // replay progress: a named host whose head matches the presented record, and whose other
