@@ -1,8 +1,14 @@
-module tb_qos;
+module tb_qos_build
   import edg_pkg::*;
+#(
+    parameter int unsigned NUM_HOSTS = 8,
+    parameter int unsigned NUM_CHANNELS = 4
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
 
-  parameter int unsigned NUM_HOSTS = 8;
-  parameter int unsigned NUM_CHANNELS = 4;
   localparam longint ONE_LINE = 64'sd65536;
   localparam longint MAX_FLOOR_LINES = 64'sd65536;
   localparam longint MIN_FLOOR_LINES = 64'sd4;
@@ -12,14 +18,13 @@ module tb_qos;
   localparam int GRANT_TO_FLAG_CYCLES = 2;
   localparam int unsigned RUN_CYCLES = 60000;
   localparam int SECOND_CLASS_CYCLES = 5000;
+  localparam int MISMATCH_REPORTS = 20;
+  localparam int LIMIT_SCALE = 4;
 
-  logic clk = 1'b0;
   logic rst_n = 1'b1;
 
   // a falling edge at the start resets every flop before the first clock
   initial #1 rst_n = 1'b0;
-
-  always #5 clk = ~clk;
 
   host_config_t [   NUM_HOSTS-1:0]                host_config;
   grant_t       [NUM_CHANNELS-1:0]                grants;
@@ -27,6 +32,8 @@ module tb_qos;
   logic         [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] min_ok;
   logic         [   NUM_HOSTS-1:0]                max_ok;
   load_class_e  [   NUM_HOSTS-1:0]                load_class;
+  logic         [   NUM_HOSTS-1:0]                satisfied;
+  logic         [   NUM_HOSTS-1:0]                owed;
 
   edg_qos #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -39,7 +46,9 @@ module tb_qos;
       .ingress_qos_backpressed_i(backpressed),
       .qos_arbiter_min_ok_o     (min_ok),
       .qos_arbiter_max_ok_o     (max_ok),
-      .qos_response_load_class_o(load_class)
+      .qos_response_load_class_o(load_class),
+      .qos_arbiter_satisfied_o  (satisfied),
+      .qos_arbiter_owed_o       (owed)
   );
 
   // reference buckets: refill, cap at the depth, take one line per grant, stop at the floor
@@ -59,8 +68,27 @@ module tb_qos;
   bucket_t min_bucket[NUM_CHANNELS][NUM_HOSTS];
   load_class_e class_model[NUM_HOSTS];
 
+  // share account: levels, the sums of the last two cycles and the flags the levels give
+  int plain_level[NUM_HOSTS];
+  int open_level[NUM_HOSTS];
+  int weight_sum;
+  int open_weight_sum;
+  int older_weight_sum;
+
+  int account_mismatches;
+  int satisfied_seen[NUM_HOSTS];
+  int owed_only_seen[NUM_HOSTS];
+  int neither_seen[NUM_HOSTS];
+  int plain_top_cuts[NUM_HOSTS];
+  int plain_bottom_cuts[NUM_HOSTS];
+  int open_top_cuts;
+  int open_bottom_cuts;
+  int weight_changes;
+
+  // bench-side weighted round robin
+  int round_credit[NUM_HOSTS];
+
   int cycle;
-  int errors;
   int class_seen[4];
   int max_low_seen;
   int min_ok_seen;
@@ -94,7 +122,99 @@ module tb_qos;
     return next;
   endfunction
 
+  function automatic int clamp_level(input int value, input int limit);
+    if (value > limit) return limit;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  function automatic logic second_class_of(input grant_t grant, input int host);
+    return grant.valid && !grant.first_class && (int'(grant.requester) == host);
+  endfunction
+
+  // Enter this cycle's second-class host grants. The sums come from the previous cycle and the
+  // limit from the one before, while the rises take this cycle's weights.
+  task automatic account_edge();
+    int   count[NUM_HOSTS];
+    logic was_satisfied[NUM_HOSTS];
+    int   granted;
+    int   granted_open;
+    int   limit;
+    int   next_sum;
+    int   next_open_sum;
+
+    granted      = 0;
+    granted_open = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      was_satisfied[h] = plain_level[h] > 0;
+      count[h] = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (second_class_of(grants[c], h)) count[h]++;
+      end
+      granted += count[h];
+      if (!was_satisfied[h]) granted_open += count[h];
+    end
+    limit = LIMIT_SCALE * int'(NUM_CHANNELS) * older_weight_sum;
+
+    next_sum      = 0;
+    next_open_sum = 0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      int weight;
+      int plain;
+      int open;
+      weight = int'(host_config[h].weight);
+      plain  = plain_level[h] + weight * granted - weight_sum * count[h];
+      if ((limit > 0) && (plain > limit)) plain_top_cuts[h]++;
+      if ((limit > 0) && (plain < -limit)) plain_bottom_cuts[h]++;
+      plain_level[h] = clamp_level(plain, limit);
+      if (was_satisfied[h]) begin
+        open_level[h] = 0;
+      end else begin
+        open = open_level[h] + weight * granted_open - open_weight_sum * count[h];
+        if ((limit > 0) && (open > limit)) open_top_cuts++;
+        if ((limit > 0) && (open < -limit)) open_bottom_cuts++;
+        open_level[h] = clamp_level(open, limit);
+        next_open_sum += weight;
+      end
+      next_sum += weight;
+    end
+    older_weight_sum = weight_sum;
+    weight_sum       = next_sum;
+    open_weight_sum  = next_open_sum;
+  endtask
+
+  task automatic account_compare();
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      logic expected_satisfied;
+      logic expected_owed;
+      expected_satisfied = plain_level[h] > 0;
+      expected_owed      = expected_satisfied || (open_level[h] > 0);
+      if ((satisfied[h] !== expected_satisfied) || (owed[h] !== expected_owed)) begin
+        account_mismatches++;
+        errors++;
+        if (account_mismatches <= MISMATCH_REPORTS) begin
+          $error("%m cycle %0d host %0d: satisfied, owed expected %b %b, seen %b %b (%0d %0d)",
+                 cycle, h, expected_satisfied, expected_owed, satisfied[h], owed[h],
+                 plain_level[h], open_level[h]);
+        end
+        if (account_mismatches == MISMATCH_REPORTS) begin
+          $display("further account mismatches are counted without a message");
+        end
+      end
+      if (expected_satisfied) satisfied_seen[h]++;
+      else if (expected_owed) owed_only_seen[h]++;
+      else neither_seen[h]++;
+    end
+  endtask
+
   task automatic reset_model();
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      plain_level[h] = 0;
+      open_level[h]  = 0;
+    end
+    weight_sum       = 0;
+    open_weight_sum  = 0;
+    older_weight_sum = 0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       max_bucket[h] = '{
           level: 0,
@@ -127,6 +247,7 @@ module tb_qos;
   // advance the model by the edge that ends the current cycle
   task automatic model_edge();
     load_class_e next_class[NUM_HOSTS];
+    account_edge();
     for (int h = 0; h < NUM_HOSTS; h++) begin
       logic any_min;
       logic all_met;
@@ -172,6 +293,7 @@ module tb_qos;
   endtask
 
   task automatic compare();
+    account_compare();
     for (int h = 0; h < NUM_HOSTS; h++) begin
       if (max_ok[h] != max_bucket[h].ok) begin
         errors++;
@@ -206,9 +328,54 @@ module tb_qos;
     end
   endtask
 
+  function automatic logic [WEIGHT_W-1:0] random_weight();
+    case ($urandom_range(5))
+      0: return '0;
+      1: return '1;
+      default: return WEIGHT_W'($urandom_range(254, 1));
+    endcase
+  endfunction
+
+  // every field random, then the ones the account reads
+  function automatic grant_t make_grant(input int requester, input logic first_class);
+    logic [$bits(grant_t)-1:0] bits;
+    grant_t grant;
+    for (int i = 0; i < $bits(grant_t); i++) bits[i] = 1'($urandom);
+    grant             = grant_t'(bits);
+    grant.valid       = 1'b1;
+    grant.requester   = REQUESTER_ID_W'(requester);
+    grant.first_class = first_class;
+    return grant;
+  endfunction
+
+  // a host, the log or the eviction requester, first class one time in four
+  function automatic grant_t random_grant(input int valid_percent);
+    grant_t grant;
+    grant       = make_grant(int'($urandom_range(NUM_HOSTS + 1)), $urandom_range(3) == 0);
+    grant.valid = $urandom_range(99) < valid_percent;
+    return grant;
+  endfunction
+
+  function automatic int other_host(input int host);
+    int other;
+    other = int'($urandom_range(NUM_HOSTS - 2));
+    return (other >= host) ? other + 1 : other;
+  endfunction
+
+  // one host in two hundred cycles gets a new weight, leaving out up to two hosts
+  task automatic change_weight(input int keep_first, input int keep_second);
+    int host;
+    if ($urandom_range(199) != 0) return;
+    host = int'($urandom_range(NUM_HOSTS - 1));
+    if ((host == keep_first) || (host == keep_second)) return;
+    host_config[host].weight = random_weight();
+    weight_changes++;
+  endtask
+
   function automatic host_config_t random_config();
     host_config_t config_value;
     config_value           = '0;
+    config_value.weight    = random_weight();
     config_value.max_rate  = RATE_W'($urandom_range(32'h18000));
     config_value.max_depth = DEPTH_W'($urandom_range(($urandom_range(7) == 0) ? 65535 : 64));
     config_value.min_depth = DEPTH_W'($urandom_range(24));
@@ -223,19 +390,17 @@ module tb_qos;
   task automatic drive(input int grant_percent, input logic follow);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int requester;
-      grants[c] = '0;
-      requester = 32'($urandom_range(NUM_HOSTS + 1));
-      if (($urandom_range(
-              99
-          ) < grant_percent) &&
-              (!follow || (requester >= int'(NUM_HOSTS)) || max_ok[requester])) begin
-        grants[c].valid     = 1'b1;
-        grants[c].requester = REQUESTER_ID_W'(requester);
-        grants[c].seq       = SEQ_W'($urandom);
-      end
+      grants[c] = random_grant(grant_percent);
+      requester = int'(grants[c].requester);
+      if (follow && (requester < int'(NUM_HOSTS)) && !max_ok[requester]) grants[c].valid = 1'b0;
     end
-    for (int h = 0; h < NUM_HOSTS; h++) backpressed[h] = ($urandom_range(9) == 0);
+    drive_backpressure();
     if ($urandom_range(499) == 0) host_config[$urandom_range(NUM_HOSTS-1)] = random_config();
+    change_weight(-1, -1);
+  endtask
+
+  task automatic drive_backpressure();
+    for (int h = 0; h < NUM_HOSTS; h++) backpressed[h] = ($urandom_range(9) == 0);
   endtask
 
   task automatic step();
@@ -366,7 +531,156 @@ module tb_qos;
     end
   endtask
 
+  // The idle host is never granted and the others take nine grants in ten. The stretch runs
+  // past its minimum until the idle host's plain level has been cut at the limit.
+  task automatic run_idle(input int host, input int min_cycles, input int max_cycles);
+    int start_cuts;
+    int cycles;
+    int held_at;
+    host_config[host].weight = WEIGHT_W'($urandom_range(255, 1));
+    start_cuts = plain_top_cuts[host];
+    cycles = 0;
+    held_at = -1;
+    compare();
+    while ((cycles < min_cycles) || ((held_at < 0) && (cycles < max_cycles))) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if ($urandom_range(9) != 0) begin
+          grants[c] = make_grant(other_host(host), 1'b0);
+        end else begin
+          grants[c] = random_grant(70);
+          if (int'(grants[c].requester) == host) grants[c].valid = 1'b0;
+        end
+      end
+      drive_backpressure();
+      change_weight(host, -1);
+      step();
+      cycles++;
+      if ((held_at < 0) && (plain_top_cuts[host] != start_cuts)) held_at = cycles;
+    end
+    $display("host %0d idle at weight %0d: plain level at the limit after %0d of %0d cycles", host,
+             host_config[host].weight, held_at, cycles);
+  endtask
+
+  // Every second-class host grant goes to one host, so its plain level falls to the limit below
+  // zero. The others' grants are first class, and an anchor host keeps a weight, because the
+  // level only falls while the sum of the weights exceeds the host's own.
+  task automatic run_dominant(input int host, input int min_cycles, input int max_cycles);
+    int anchor;
+    int start_cuts;
+    int cycles;
+    int held_at;
+    anchor = other_host(host);
+    host_config[host].weight = random_weight();
+    if (host_config[anchor].weight == 0) begin
+      host_config[anchor].weight = WEIGHT_W'($urandom_range(255, 1));
+    end
+    start_cuts = plain_bottom_cuts[host];
+    cycles = 0;
+    held_at = -1;
+    compare();
+    while ((cycles < min_cycles) || ((held_at < 0) && (cycles < max_cycles))) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if ($urandom_range(9) != 0) begin
+          grants[c] = make_grant(host, 1'b0);
+        end else begin
+          grants[c] = random_grant(80);
+          if (int'(grants[c].requester) != host) grants[c].first_class = 1'b1;
+        end
+      end
+      drive_backpressure();
+      change_weight(host, anchor);
+      step();
+      cycles++;
+      if ((held_at < 0) && (plain_bottom_cuts[host] != start_cuts)) held_at = cycles;
+    end
+    $display("host %0d dominant at weight %0d: plain level at the limit after %0d of %0d cycles",
+             host, host_config[host].weight, held_at, cycles);
+  endtask
+
+  // smooth weighted round robin over the hosts with a weight, one pick per channel, and one
+  // grant in ten a random one instead
+  task automatic run_round_robin(input int cycles);
+    for (int h = 0; h < NUM_HOSTS; h++) round_credit[h] = 0;
+    compare();
+    repeat (cycles) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        int total;
+        int pick;
+        total = 0;
+        pick  = -1;
+        for (int h = 0; h < NUM_HOSTS; h++) begin
+          int weight;
+          weight = int'(host_config[h].weight);
+          total += weight;
+          round_credit[h] += weight;
+          if ((weight > 0) && ((pick < 0) || (round_credit[h] > round_credit[pick]))) pick = h;
+        end
+        if ((pick < 0) || ($urandom_range(9) == 0)) begin
+          grants[c] = random_grant(80);
+        end else begin
+          round_credit[pick] -= total;
+          grants[c] = make_grant(pick, 1'b0);
+        end
+      end
+      drive_backpressure();
+      change_weight(-1, -1);
+      step();
+    end
+  endtask
+
+  // A weight changes in one cycle of four, ahead of the sums and the limit that follow it. With
+  // two hosts, only such changes take an open level far enough from its plain level to reach the
+  // limit.
+  task automatic run_weight_steps(input int cycles);
+    compare();
+    repeat (cycles) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) grants[c] = random_grant(90);
+      if ($urandom_range(3) == 0) begin
+        host_config[$urandom_range(NUM_HOSTS - 1)].weight = random_weight();
+        weight_changes++;
+      end
+      drive_backpressure();
+      step();
+    end
+  endtask
+
+  task automatic run_weightless(input int cycles);
+    logic [WEIGHT_W-1:0] saved[NUM_HOSTS];
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      saved[h] = host_config[h].weight;
+      host_config[h].weight = '0;
+    end
+    compare();
+    repeat (cycles) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) grants[c] = random_grant(90);
+      drive_backpressure();
+      step();
+    end
+    for (int h = 0; h < NUM_HOSTS; h++) host_config[h].weight = saved[h];
+  endtask
+
+  task automatic report_account();
+    logic missing;
+    missing = 1'b0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      $display("host %0d: satisfied %0d owed only %0d neither %0d, plain level cut %0d up %0d down",
+               h, satisfied_seen[h], owed_only_seen[h], neither_seen[h], plain_top_cuts[h],
+               plain_bottom_cuts[h]);
+      if ((satisfied_seen[h] == 0) || (owed_only_seen[h] == 0) || (neither_seen[h] == 0) ||
+          (plain_top_cuts[h] == 0) || (plain_bottom_cuts[h] == 0)) begin
+        missing = 1'b1;
+      end
+    end
+    $display("open levels cut %0d up %0d down, weight changes %0d, account mismatches %0d",
+             open_top_cuts, open_bottom_cuts, weight_changes, account_mismatches);
+    if (missing || (open_top_cuts == 0) || (open_bottom_cuts == 0)) begin
+      errors++;
+      $error("share account: a flag state or a limit never reached");
+    end
+  endtask
+
   initial begin
+    done           = 1'b0;
     errors         = 0;
     max_floor_cuts = 0;
     min_floor_cuts = 0;
@@ -384,6 +698,17 @@ module tb_qos;
     run(RUN_CYCLES / 2, 90, 1'b1);
     run(200, 100, 1'b0);
     run(RUN_CYCLES / 2, 60, 1'b1);
+
+    // share account: each host idle then dominant, round robin by weight, and no weight at all
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      run_idle(h, 1500, 20000);
+      run_dominant(h, 1000, 20000);
+      run(500, 80, 1'b0);
+    end
+    run_round_robin(5000);
+    run_weight_steps(5000);
+    run_weightless(200);
+    run_round_robin(2000);
 
     // floor from zero rates, a refill at the largest rate, then the floor from fractions
     floor_host = int'($urandom_range(NUM_HOSTS - 1));
@@ -429,7 +754,50 @@ module tb_qos;
       errors++;
       $error("buckets never exercised both ways");
     end
-    if (errors != 0) $fatal(1, "tb_qos: %0d errors", errors);
+    report_account();
+    $display("%0d hosts, %0d channels: %0d errors in %0d cycles", NUM_HOSTS, NUM_CHANNELS, errors,
+             cycle);
+    done = 1'b1;
+  end
+
+endmodule
+
+module tb_qos;
+
+  logic clk = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic large_done;
+  logic small_done;
+  int   large_errors;
+  int   small_errors;
+
+  // the large and the small build side by side
+  tb_qos_build #(
+      .NUM_HOSTS   (8),
+      .NUM_CHANNELS(4)
+  ) large_build (
+      .clk   (clk),
+      .done  (large_done),
+      .errors(large_errors)
+  );
+
+  tb_qos_build #(
+      .NUM_HOSTS   (2),
+      .NUM_CHANNELS(1)
+  ) small_build (
+      .clk   (clk),
+      .done  (small_done),
+      .errors(small_errors)
+  );
+
+  initial begin
+    wait (large_done === 1'b1 && small_done === 1'b1);
+    if ((large_errors != 0) || (small_errors != 0)) begin
+      $fatal(1, "tb_qos: %0d errors on the large build, %0d on the small", large_errors,
+             small_errors);
+    end
     $display("tb_qos: pass");
     $finish;
   end
