@@ -275,7 +275,7 @@ The architecture plan was checked against concrete failing cases before design w
      - The share account of the hosts is kept for the whole pool, so a host that missed grants on one channel is owed on every channel and makes them up where it has heads. Owed requesters that are satisfied are served before the other owed ones, so that a host held by its own tags waits no longer than it must.
      - * fairness_low_latency, fairness_short_latency_mixed and fairness_long_latency_reads, which miss 3% on the large build with the account kept per channel
        * the other fairness runs, on both builds
-       * dv/unit/qos testbench, the account against a model of the rules, and dv/unit/arbiter testbench, satisfied owed candidates first
+       * dv/unit/control QoS testbench, the account against a model of its rules, and dv/unit/arbiter testbench, satisfied owed candidates first
        * wait proof (make formal), every second-class grant to others bounded with the owed flags left free
    * - DR40
      - With the reset values the host reserves hold half of the tracker entries and leave 47 shared on a channel of the large build. With weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the hosts of weights 8 and 4 need about 29 entries each, are refused entries whenever the shared pool runs out, and the hosts of weight 1, inside their reserves, take the grants, up to 8% above their share.

@@ -1004,10 +1004,15 @@ tasks or comments of the bench.
        table without the filter that refuses every coherent add (plain_build)
    * - qos
      - ``tb_qos``, ``dv/unit/control``
-     - random grants against the bucket model, the floor from zero rates and a refill at
-       the largest rate, the floor from fractional rates, second-class service that must
-       not outlast the min floor on a random host and channel, and a reset in
-       mid-traffic, with every load class at least once
+     - the large and small builds side by side, each with random grants against the bucket
+       model, the floor from zero rates and a refill at the largest rate, the floor from
+       fractional rates, second-class service that must not outlast the min floor on a
+       random host and channel, and a reset in mid-traffic, with every load class at least
+       once; the hosts' share account against a model of its rules, with the satisfied and
+       owed flags compared in every cycle under random weights and grants, each host idle
+       and each host taking every grant in turn, and round robin by weight, and the bench
+       fails unless every host was satisfied, owed and neither, and every level reached
+       both limits (DR39)
    * - regs
      - ``tb_regs``, ``dv/unit/control``
      - the large, small and formal builds and the large build without the filter side by
