@@ -769,6 +769,9 @@ package edg_coherent_error_tests_pkg;
       int active_value;
       int steps[4] = '{-1, 10, 0, -2};
       active_value = evict_reserve_reset();
+      // the in-flight limit would cap the entries below what the reserves leave
+      env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_MASK"));
+      env.commit();
       foreach (steps[i]) begin
         string what;
         if (steps[i] == -1) what = "EVICT_RESERVE at its reset value";
@@ -797,6 +800,7 @@ package edg_coherent_error_tests_pkg;
                    ));
       end
       env.write(EVICT_RESERVE_REG, evict_reserve_reset());
+      env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_RESET"));
       env.commit();
     endtask
 
