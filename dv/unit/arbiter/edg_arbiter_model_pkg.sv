@@ -2,6 +2,7 @@ package edg_arbiter_model_pkg;
 
   localparam int MAX_REQUESTERS = 16;
   localparam int OWED_RUN = 8;
+  localparam int ACCOUNT_CHANNELS = 1;
   localparam int MAX_ENTRIES = 256;
   localparam int NONE = -1;
 
@@ -136,18 +137,28 @@ package edg_arbiter_model_pkg;
     int turn_start;
     int deficit[MAX_REQUESTERS];
 
-    // share account: plain and open levels, the weight sums and the limit as registered, the
-    // owed round and the second-class grant of the last cycle, which the levels take now
+    // share account: the hosts' plain and open levels as the pool keeps them for this one
+    // channel, the log requester's as the channel keeps them, the weight sums and limits as
+    // registered, the owed round and the second-class grant of the last cycle, which the levels
+    // take now
     int plain_level[MAX_REQUESTERS];
     int open_level[MAX_REQUESTERS];
-    int weight_total_previous;
-    int weight_open_previous;
-    int level_limit;
+    int host_total_previous;
+    int host_total_earlier;
+    int host_open_previous;
+    int channel_total_previous;
+    int channel_open_previous;
+    int log_limit;
     int owed_start;
     int owed_run;
     bit owed_paused;
     bit owed_pick;
     int accounted;
+
+    // how the owed round chose: from the satisfied candidates while others were owed too, and
+    // the pick one round over every owed candidate would have made
+    bit owed_tiered;
+    int owed_single_pick;
 
     function new(int hosts, bit coherent = 1);
       this.hosts = hosts;
@@ -199,13 +210,18 @@ package edg_arbiter_model_pkg;
         plain_level[r] = 0;
         open_level[r]  = 0;
       end
-      weight_total_previous = 0;
-      weight_open_previous = 0;
-      level_limit = 0;
+      host_total_previous = 0;
+      host_total_earlier = 0;
+      host_open_previous = 0;
+      channel_total_previous = 0;
+      channel_open_previous = 0;
+      log_limit = 0;
       owed_start = 0;
       owed_run = 0;
       owed_paused = 0;
       owed_pick = 0;
+      owed_tiered = 0;
+      owed_single_pick = NONE;
       accounted = NONE;
     endfunction
 
@@ -218,9 +234,9 @@ package edg_arbiter_model_pkg;
       return satisfied(h) || open_level[h] > 0;
     endfunction
 
-    function int clamp(int value);
-      if (value > level_limit) return level_limit;
-      if (value < -level_limit) return -level_limit;
+    function int clamp(int value, int limit);
+      if (value > limit) return limit;
+      if (value < -limit) return -limit;
       return value;
     endfunction
 
@@ -289,21 +305,32 @@ package edg_arbiter_model_pkg;
         any_zero |= zero_set[r];
       end
       owed_pick = 0;
+      owed_tiered = 0;
+      owed_single_pick = NONE;
       if (any_first) begin
         is_first = 1;
         return search(first_set, first_start, requesters);
       end
       if (!owed_paused) begin
         bit owed_set[MAX_REQUESTERS];
+        bit satisfied_set[MAX_REQUESTERS];
         bit any_owed = 0;
+        bit any_satisfied = 0;
+        bit any_open = 0;
         for (int r = 0; r < MAX_REQUESTERS; r++) begin
           owed_set[r] = (r < second_requesters) && candidate(in, r) && !first_class[r] &&
               owed(r) && (r == log_id || !caches(in, r));
+          satisfied_set[r] = owed_set[r] && satisfied(r);
           any_owed |= owed_set[r];
+          any_satisfied |= satisfied_set[r];
+          any_open |= owed_set[r] && !satisfied(r);
         end
         if (any_owed) begin
           owed_pick = 1;
-          return search(owed_set, owed_start, second_requesters);
+          owed_single_pick = search(owed_set, owed_start, second_requesters);
+          if (!any_satisfied) return owed_single_pick;
+          owed_tiered = any_open;
+          return search(satisfied_set, owed_start, second_requesters);
         end
       end
       if (any_weighted) begin
@@ -423,33 +450,55 @@ package edg_arbiter_model_pkg;
       cycle++;
     endfunction
 
-    // the levels take the second-class grant of the last cycle
+    // The levels take the second-class grant of the last cycle. The hosts' levels count host
+    // grants only, against the hosts' weights, and are held within four weight sums per channel.
+    // The log requester's count every second-class grant of the channel, against sums that hold
+    // its weight while it asks, and are held within two such sums.
     function void account(const ref cycle_t in);
-      int weight_total = 0;
-      int weight_open = 0;
-      bit any = accounted != NONE;
-      bit open_grant = any && !satisfied(accounted);
+      int host_grants = (accounted != NONE && accounted < hosts) ? 1 : 0;
+      int open_host_grants = (host_grants != 0 && !satisfied(accounted)) ? 1 : 0;
+      bit channel_grant = accounted != NONE;
+      bit open_channel_grant = channel_grant && !satisfied(accounted);
+      int host_limit = 4 * ACCOUNT_CHANNELS * host_total_earlier;
+      int host_total = 0;
+      int host_open = 0;
+      int channel_total;
+      int channel_open;
+      int log_weight = int'(in.weight[log_id]);
       int plain_next[MAX_REQUESTERS];
       int open_next[MAX_REQUESTERS];
-      for (int h = 0; h < second_requesters; h++) begin
-        if (h == log_id && !in.log_request) continue;
-        weight_total += int'(in.weight[h]);
-        if (!satisfied(h)) weight_open += int'(in.weight[h]);
+
+      for (int h = 0; h < hosts; h++) begin
+        host_total += int'(in.weight[h]);
+        if (!satisfied(h)) host_open += int'(in.weight[h]);
       end
-      for (int h = 0; h < second_requesters; h++) begin
-        plain_next[h] = clamp(plain_level[h] + (any ? int'(in.weight[h]) : 0) -
-                              (accounted == h ? weight_total_previous : 0));
+      channel_total = host_total + (in.log_request ? log_weight : 0);
+      channel_open = host_open + ((in.log_request && !satisfied(log_id)) ? log_weight : 0);
+
+      for (int h = 0; h < hosts; h++) begin
+        int own = (accounted == h) ? 1 : 0;
+        plain_next[h] = clamp(plain_level[h] + int'(in.weight[h]) * host_grants -
+                              host_total_previous * own, host_limit);
         open_next[h] = satisfied(h) ? 0 :
-            clamp(open_level[h] + (open_grant ? int'(in.weight[h]) : 0) -
-                  (accounted == h ? weight_open_previous : 0));
+            clamp(open_level[h] + int'(in.weight[h]) * open_host_grants -
+                  host_open_previous * own, host_limit);
       end
-      for (int h = 0; h < second_requesters; h++) begin
-        plain_level[h] = plain_next[h];
-        open_level[h]  = open_next[h];
+      plain_next[log_id] = clamp(plain_level[log_id] + (channel_grant ? log_weight : 0) -
+                                 (accounted == log_id ? channel_total_previous : 0), log_limit);
+      open_next[log_id] = satisfied(log_id) ? 0 :
+          clamp(open_level[log_id] + (open_channel_grant ? log_weight : 0) -
+                (accounted == log_id ? channel_open_previous : 0), log_limit);
+
+      for (int r = 0; r < second_requesters; r++) begin
+        plain_level[r] = plain_next[r];
+        open_level[r]  = open_next[r];
       end
-      level_limit = 2 * weight_total_previous;
-      weight_total_previous = weight_total;
-      weight_open_previous = weight_open;
+      log_limit = 2 * channel_total_previous;
+      channel_total_previous = channel_total;
+      channel_open_previous = channel_open;
+      host_total_earlier = host_total_previous;
+      host_total_previous = host_total;
+      host_open_previous = host_open;
     endfunction
 
     function bit rule_on(const ref cycle_t in);

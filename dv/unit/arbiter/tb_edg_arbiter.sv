@@ -49,6 +49,8 @@ module tb_edg_arbiter;
   logic                   [     NUM_HOSTS-1:0]                     arbiter_ingress_pop;
   logic                   [     NUM_HOSTS-1:0]                     qos_arbiter_min_ok;
   logic                   [     NUM_HOSTS-1:0]                     qos_arbiter_max_ok;
+  logic                   [     NUM_HOSTS-1:0]                     qos_arbiter_satisfied;
+  logic                   [     NUM_HOSTS-1:0]                     qos_arbiter_owed;
   logic                   [     NUM_HOSTS-1:0]                     tracker_arbiter_entry_ok;
   logic                                                            tracker_arbiter_log_entry_ok;
   logic                   [  TRACKER_ID_W-1:0]                     tracker_arbiter_free_entry;
@@ -94,6 +96,8 @@ module tb_edg_arbiter;
       .arbiter_ingress_pop_o            (arbiter_ingress_pop),
       .qos_arbiter_min_ok_i             (qos_arbiter_min_ok),
       .qos_arbiter_max_ok_i             (qos_arbiter_max_ok),
+      .qos_arbiter_satisfied_i          (qos_arbiter_satisfied),
+      .qos_arbiter_owed_i               (qos_arbiter_owed),
       .tracker_arbiter_entry_ok_i       (tracker_arbiter_entry_ok),
       .tracker_arbiter_log_entry_ok_i   (tracker_arbiter_log_entry_ok),
       .tracker_arbiter_free_entry_i     (tracker_arbiter_free_entry),
@@ -129,6 +133,23 @@ module tb_edg_arbiter;
       .filter_arbiter_walk_done_i       (filter_arbiter_walk_done)
   );
 
+  // share account of the pool, here of one channel
+  grant_t [0:0] account_grant;
+
+  assign account_grant[0] = arbiter_grant;
+
+  edg_qos_account #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(1)
+  ) u_account (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .weight_i   (regs_arbiter_weight),
+      .grant_i    (account_grant),
+      .satisfied_o(qos_arbiter_satisfied),
+      .owed_o     (qos_arbiter_owed)
+  );
+
   // results
   int unsigned checks_passed = 0;
   int unsigned checks_failed = 0;
@@ -156,6 +177,8 @@ module tb_edg_arbiter;
   bit saturate;
   int light_host;
   int light_percent;
+  int heavy_host;
+  int held_host;
   int unsigned weight[REQUESTERS];
   int unsigned inflight_limit;
   int latency_min;
@@ -296,6 +319,9 @@ module tb_edg_arbiter;
   int owed_grants;
   int owed_pauses;
   bit owed_paused_seen;
+  int tier_passes;
+  int tier_misses;
+  int heavy_passes;
   longint unsigned measured_cycles;
   int cycle_count = 0;
   bit release_pending = 1'b0;
@@ -720,7 +746,7 @@ module tb_edg_arbiter;
           (host_queue[h][1].line == host_queue[h][0].line);
       ingress_arbiter_head[h].header = (host_queue[h].size() != 0) ? host_queue[h][0] :
           random_header();
-      qos_arbiter_max_ok[h] = chance(max_ok_percent);
+      qos_arbiter_max_ok[h] = chance(max_ok_percent) && h != held_host;
       qos_arbiter_min_ok[h] = chance(min_ok_percent);
       tracker_arbiter_entry_ok[h] = chance(entry_ok_percent);
       regs_arbiter_weight[h] = WEIGHT_W'(weight[h]);
@@ -851,6 +877,15 @@ module tb_edg_arbiter;
             "next sequence %0d, expected %0d", arbiter_log_next_seq, seq_count));
     end
 
+    // hosts' flags of the pool account
+    for (int h = 0; h < int'(NUM_HOSTS); h++) begin
+      check(qos_arbiter_satisfied[h] == model.satisfied(h), $sformatf(
+            "host %0d satisfied %0b, expected %0b", h, qos_arbiter_satisfied[h], model.satisfied(h)
+            ));
+      check(qos_arbiter_owed[h] == model.owed(h), $sformatf(
+            "host %0d owed %0b, expected %0b", h, qos_arbiter_owed[h], model.owed(h)));
+    end
+
     // second-class lines in flight never rise above the limit
     if (arbiter_grant.valid && !arbiter_grant.first_class) begin
       outstanding++;
@@ -881,6 +916,13 @@ module tb_edg_arbiter;
     end
     replay_pick = rst_n && model.replay_grant(picked);
     check(arbiter_replay_grant == replay_pick, "replay grant");
+
+    // owed grants that the satisfied candidates took from the one the round pointed at
+    if (rst_n && model.owed_tiered && picked != model.owed_single_pick) begin
+      tier_passes++;
+      if (dut_picked != picked) tier_misses++;
+      if (picked == light_host && model.owed_single_pick == heavy_host) heavy_passes++;
+    end
 
     // the header the pick registers
     picked_header = '0;
@@ -1384,11 +1426,8 @@ module tb_edg_arbiter;
     log_queue.delete();
   endtask
 
-  // A weight-8 host that asks for less than its share is owed, so it takes every line it asks
-  // for while weight-1 hosts saturate. Then every host starts at once after an idle spell, so
-  // several owed hosts take enough owed grants in a row to pause the owed round.
-  task automatic case_owed_round();
-    int queued_most = 0;
+  // second class only, every gate open, no log requester
+  task automatic owed_knobs();
     arrive_percent = 0;
     max_ok_percent = 100;
     min_ok_percent = 0;
@@ -1404,9 +1443,17 @@ module tb_edg_arbiter;
     latency_max = 40;
     inflight_limit = (1 << INFLIGHT_W) - 1;
     filter_quiet();
+    log_queue.delete();
+  endtask
+
+  // A weight-8 host that asks for less than its share is owed, so it takes every line it asks
+  // for while weight-1 hosts saturate. Then every host starts at once after an idle spell, so
+  // several owed hosts take enough owed grants in a row to pause the owed round.
+  task automatic case_owed_round();
+    int queued_most = 0;
+    owed_knobs();
     foreach (weight[r]) weight[r] = 1;
     weight[0] = 8;
-    log_queue.delete();
     saturate = 1'b1;
     light_host = 0;
     light_percent = 15;
@@ -1436,6 +1483,56 @@ module tb_edg_arbiter;
       repeat (PHASE_CYCLES / 2) run_cycle();
     end
     check(owed_pauses > 0, "the owed round paused");
+    saturate = 1'b0;
+    drain_queues();
+  endtask
+
+  // A weight-2 host idles while a weight-4 host and the weight-1 hosts saturate, so it is
+  // satisfied. The weight-4 host is then held at its ceiling for a few cycles, which leaves it
+  // owed by its open level alone, and a burst of the light host comes as it is let go. The
+  // light host must win the owed round even where the round points at the heavy one.
+  localparam int SATISFIED_BURSTS = 40;
+  localparam int SATISFIED_BURST = 4;
+  localparam int SATISFIED_HOLD = 8;
+  localparam int SATISFIED_GAP = 60;
+
+  task automatic case_owed_satisfied_first();
+    int unsigned tag;
+    owed_knobs();
+    foreach (weight[r]) weight[r] = 1;
+    weight[0] = 2;
+    weight[1] = 4;
+    // The open levels of backlogged hosts keep their sum while none of them is satisfied, so
+    // they start from zero here to leave the held host's rise above it.
+    apply_reset(3);
+    saturate = 1'b1;
+    light_host = 0;
+    light_percent = 0;
+    heavy_host = 1;
+    repeat (FAIRNESS_WARMUP) run_cycle();
+    tier_passes = 0;
+    tier_misses = 0;
+    heavy_passes = 0;
+    repeat (SATISFIED_BURSTS) begin
+      int n = 0;
+      held_host = heavy_host;
+      repeat (SATISFIED_HOLD) run_cycle();
+      held_host = -1;
+      repeat (SATISFIED_BURST) push(0, OP_RD, {4'($urandom), 32'($urandom)}, tag);
+      while (host_queue[0].size() != 0 && n < DRAIN_LIMIT) begin
+        run_cycle();
+        n++;
+      end
+      check(host_queue[0].size() == 0, "satisfied first: the light host's burst was not served");
+      repeat (SATISFIED_GAP) run_cycle();
+    end
+    $display("satisfied first: %0d grants ahead of the round, %0d light over heavy, %0d missed",
+             tier_passes, heavy_passes, tier_misses);
+    check(heavy_passes > 0, "satisfied first: the light and the owed heavy host never met");
+    check(tier_misses == 0, $sformatf(
+          "satisfied first: %0d owed grants passed over a satisfied candidate", tier_misses));
+    light_host = -1;
+    heavy_host = -1;
     saturate = 1'b0;
     drain_queues();
   endtask
@@ -2145,7 +2242,12 @@ module tb_edg_arbiter;
     rst_n = 1'b0;
     light_host = -1;
     light_percent = 0;
+    heavy_host = -1;
+    held_host = -1;
     light_arrivals = 0;
+    tier_passes = 0;
+    tier_misses = 0;
+    heavy_passes = 0;
     owed_grants = 0;
     owed_pauses = 0;
     owed_paused_seen = 1'b0;
@@ -2239,6 +2341,7 @@ module tb_edg_arbiter;
 
     // weighted shares
     case_owed_round();
+    case_owed_satisfied_first();
     fairness(1'b0, 0, FAIRNESS_CYCLES);
     fairness(1'b0, FAIRNESS_NOISE, FAIRNESS_CYCLES);
     fairness(1'b1, 0, FAIRNESS_CYCLES / 5);
