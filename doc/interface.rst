@@ -450,9 +450,9 @@ The log requester's account of channel c takes the second-class grants of c, its
 * A[log] rises by LOG_WEIGHT, and falls by S if g is the log requester.
 * If g is not satisfied, B[log] rises by LOG_WEIGHT, and falls by S_open if g is the log requester.
 
-Both levels are held within -M and M, where M is twice the S formed in cycle t-1, and B[log] is set to 0 at the end of every cycle that starts with the log requester satisfied.
+Both levels are held within -M and M, where M is four times the S formed in cycle t-1, and B[log] is set to 0 at the end of every cycle that starts with the log requester satisfied.
 
-A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). The hosts' account covers the pool because a host's credits are paced by its fullest channel queue (see Credits). Its other queues then run empty at times, and the grants that it misses there are made up on the channels where it has heads, since it is owed on every channel. With random addresses the grants of a host still split evenly over the channels. The limit of the hosts' levels is four weight sums per channel because up to NUM_CHANNELS grants of a host enter in one cycle and the flags are used two cycles after the pick, and a lower limit would forgive a host the grants it takes meanwhile. The log requester serves one channel, so its account is that channel's. A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the accounts within two cycles.
+A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). The hosts' account covers the pool because a host's credits are paced by its fullest channel queue (see Credits). Its other queues then run empty at times, and the grants that it misses there are made up on the channels where it has heads, since it is owed on every channel. With random addresses the grants of a host still split evenly over the channels. The limit of the hosts' levels is four weight sums per channel because up to NUM_CHANNELS grants of a host enter in one cycle and the flags are used two cycles after the pick, and a lower limit would forgive a host the grants it takes meanwhile. The log requester serves one channel, so its account is that channel's, and its limit of four weight sums covers the owed grants that it takes before its own flag shows the first of them. A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the accounts within two cycles.
 
 Trackers
 --------

@@ -158,7 +158,7 @@ module edg_arbiter
   // Its weight joins the sums only while it asks, because outside a capture it would draw every
   // other level down.
   localparam int unsigned WEIGHT_SUM_W = WEIGHT_W + $clog2(SECOND_REQUESTERS);
-  localparam int unsigned ACCOUNT_W = WEIGHT_SUM_W + 3;
+  localparam int unsigned ACCOUNT_W = WEIGHT_SUM_W + 4;
 
   typedef logic signed [ACCOUNT_W-1:0] level_t;
   typedef logic signed [ACCOUNT_W:0] level_step_t;
@@ -214,11 +214,12 @@ module edg_arbiter
     end else begin
       weight_total_q <= weight_total;
       weight_open_q  <= weight_open;
-      level_limit_q  <= level_t'({weight_total_q, 1'b0});
+      level_limit_q  <= level_t'({weight_total_q, 2'b00});
     end
   end
 
-  // held within two weight sums either side
+  // held within four weight sums either side, because the log requester's own flag shows its
+  // grant two cycles after the pick, and a lower limit forgave it the owed grants taken meanwhile
   function automatic level_t level_clamp(input level_step_t value, input level_t limit);
     if (value > level_step_t'(limit)) return limit;
     if (value < -level_step_t'(limit)) return -limit;

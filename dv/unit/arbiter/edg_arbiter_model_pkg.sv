@@ -493,7 +493,7 @@ package edg_arbiter_model_pkg;
         plain_level[r] = plain_next[r];
         open_level[r]  = open_next[r];
       end
-      log_limit = 2 * channel_total_previous;
+      log_limit = 4 * channel_total_previous;
       channel_total_previous = channel_total;
       channel_open_previous = channel_open;
       host_total_earlier = host_total_previous;
