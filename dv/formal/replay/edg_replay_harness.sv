@@ -23,6 +23,8 @@ module edg_replay_harness
     // the rest of the channel
     input logic                   [   NUM_HOSTS-1:0]               min_ok,
     input logic                   [   NUM_HOSTS-1:0]               max_ok,
+    input logic                   [   NUM_HOSTS-1:0]               satisfied,
+    input logic                   [   NUM_HOSTS-1:0]               owed,
     input logic                   [   NUM_HOSTS-1:0]               entry_ok,
     input logic                                                    log_entry_ok,
     input logic                   [TRACKER_ID_W-1:0]               free_entry,
@@ -207,6 +209,8 @@ module edg_replay_harness
       .arbiter_ingress_pop_o            (pop),
       .qos_arbiter_min_ok_i             (min_ok),
       .qos_arbiter_max_ok_i             (max_ok),
+      .qos_arbiter_satisfied_i          (satisfied),
+      .qos_arbiter_owed_i               (owed),
       .tracker_arbiter_entry_ok_i       (entry_ok),
       .tracker_arbiter_log_entry_ok_i   (log_entry_ok),
       .tracker_arbiter_free_entry_i     (free_entry),

@@ -40,9 +40,11 @@ module edg_tags_formal
     input logic           [NUM_HOSTS-1:0] extent_write_pending_i,
     input logic                           init_done_i,
 
-    // quality of service, any state of the buckets
+    // quality of service, any state of the buckets and of the share account
     input logic        [NUM_CHANNELS-1:0][NUM_HOSTS-1:0] min_ok_i,
     input logic        [   NUM_HOSTS-1:0]                max_ok_i,
+    input logic        [   NUM_HOSTS-1:0]                satisfied_i,
+    input logic        [   NUM_HOSTS-1:0]                owed_i,
     input load_class_e [   NUM_HOSTS-1:0]                load_class_i,
 
     // log requesters
@@ -312,6 +314,8 @@ module edg_tags_formal
         .arbiter_ingress_pop_o            (channel_pop),
         .qos_arbiter_min_ok_i             (min_ok_i[c]),
         .qos_arbiter_max_ok_i             (max_ok_i),
+        .qos_arbiter_satisfied_i          (satisfied_i),
+        .qos_arbiter_owed_i               (owed_i),
         .tracker_arbiter_entry_ok_i       (entry_ok),
         .tracker_arbiter_log_entry_ok_i   (log_entry_ok),
         .tracker_arbiter_free_entry_i     (free_entry),

@@ -10,6 +10,8 @@ module edg_wait_harness
     input queue_head_t            [     NUM_HOSTS-1:0]                     head,
     input logic                   [     NUM_HOSTS-1:0]                     min_ok,
     input logic                   [     NUM_HOSTS-1:0]                     max_ok,
+    input logic                   [     NUM_HOSTS-1:0]                     satisfied,
+    input logic                   [     NUM_HOSTS-1:0]                     owed,
     input logic                   [     NUM_HOSTS-1:0]                     entry_ok,
     input logic                                                            log_entry_ok,
     input logic                   [  TRACKER_ID_W-1:0]                     free_entry,
@@ -95,7 +97,8 @@ module edg_wait_harness
   logic                        capture_walk;
 
   // The arbiter is built with the filter, whose slots, victim offers, walk slots and walk ends
-  // are free inputs, so the bound holds for any filter behaviour.
+  // are free inputs, so the bound holds for any filter behaviour. The hosts' satisfied and owed
+  // flags are free as well, so it holds for any share account of the pool.
   edg_arbiter #(
       .NUM_HOSTS(NUM_HOSTS),
       .TRACKERS (TRACKERS),
@@ -107,6 +110,8 @@ module edg_wait_harness
       .arbiter_ingress_pop_o            (pop),
       .qos_arbiter_min_ok_i             (min_ok),
       .qos_arbiter_max_ok_i             (max_ok),
+      .qos_arbiter_satisfied_i          (satisfied),
+      .qos_arbiter_owed_i               (owed),
       .tracker_arbiter_entry_ok_i       (entry_ok),
       .tracker_arbiter_log_entry_ok_i   (log_entry_ok),
       .tracker_arbiter_free_entry_i     (free_entry),
