@@ -280,6 +280,7 @@ The architecture plan was checked against concrete failing cases before design w
    * - DR40
      - With the reset values the host reserves hold half of the tracker entries and leave 47 shared on a channel of the large build. With weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the hosts of weights 8 and 4 need about 29 entries each, are refused entries whenever the shared pool runs out, and the hosts of weight 1, inside their reserves, take the grants, up to 8% above their share.
      - requirement missed
-     - The reset reserve is the larger of 1 and TRACKERS / (4 x NUM_HOSTS), which leaves 95 entries shared on the large build.
+     - The host reserves and EVICT_RESERVE take half of the entries at reset between them, so that the reset reserve is (TRACKERS / 2 - EVICT_RESERVE) / NUM_HOSTS, which leaves 63 entries shared on the large build as before coherent sharing. A quarter of the entries in the host reserves left 95 shared but let a host that hammers one line take most of them on the small build, where the other host's p99 read latency then grew by up to 67 cycles against the 64 of trace_hot_line.
      - * fairness_unequal_weights and fairness_read_only on the large build
+       * trace_hot_line on the small build
        * reset values in the registers testbench and in check_reset_values of every top-level run

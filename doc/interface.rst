@@ -461,7 +461,7 @@ Each channel has TRACKERS entries. Every host has a reserve and a cap (TRACKER r
 
 * the host may take an entry only when used[h] < reserve[h], or when used[h] < cap[h] and borrowed < shared.
 
-The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is the larger of 1 and TRACKERS / (4 x NUM_HOSTS), and the reset cap is TRACKERS. The reserves at reset thus hold a quarter of the entries, and the shared pool is large enough for the hosts whose weighted share needs more entries than their reserve (on the large build with weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the two heaviest hosts need about 29 entries on each channel). Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or the larger of its cap and its reserve if that is lower.
+The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is the larger of 1 and (TRACKERS / 2 - E) / NUM_HOSTS, rounded down, where E is the reset value of EVICT_RESERVE (see Global registers), and the reset cap is TRACKERS. The host reserves and EVICT_RESERVE thus take half of the entries at reset, and the shared pool keeps what LOG_RESERVE leaves of the other half, enough for the hosts whose weighted share needs more entries than their reserve (on the large build with weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the two heaviest hosts need about 29 entries on each channel). The reset reserve is 10 on the large build, 14 on the small build and 1 on the formal build. Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or the larger of its cap and its reserve if that is lower.
 
 Weighted share
 --------------

@@ -621,7 +621,9 @@
 #define EDG_HOST_TRACKER_RESERVE_MASK   0x000001FFu
 #define EDG_HOST_TRACKER_CAP_SHIFT      16u
 #define EDG_HOST_TRACKER_CAP_MASK       0x01FF0000u
-#define EDG_HOST_TRACKER_RESERVE_SHARE(trackers, hosts)  ((unsigned)(trackers) / (4u * (unsigned)(hosts)))
+#define EDG_HOST_TRACKER_RESERVE_SHARE(trackers, hosts) \
+  (((unsigned)(trackers) / 2u > EDG_EVICT_RESERVE_RESET(trackers, hosts)) ? \
+   ((unsigned)(trackers) / 2u - EDG_EVICT_RESERVE_RESET(trackers, hosts)) / (unsigned)(hosts) : 0u)
 #define EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts) \
   ((EDG_HOST_TRACKER_RESERVE_SHARE(trackers, hosts) > 1u) ? EDG_HOST_TRACKER_RESERVE_SHARE(trackers, hosts) : 1u)
 #define EDG_HOST_TRACKER_CAP_RESET(trackers)             ((unsigned)(trackers))

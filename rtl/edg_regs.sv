@@ -74,7 +74,12 @@ module edg_regs
   localparam logic [RATE_W-1:0] MAX_RATE_RESET = RATE_W'(20'h1_0000);
   localparam logic [DEPTH_W-1:0] MAX_DEPTH_RESET = DEPTH_W'(64);
   localparam logic [DEPTH_W-1:0] MIN_DEPTH_RESET = DEPTH_W'(16);
-  localparam int unsigned RESERVE_SHARE = TRACKERS / (4 * NUM_HOSTS);
+  // the host reserves and EVICT_RESERVE take half of the entries between them
+  localparam int unsigned EVICT_RESERVE_RULE =
+      (2 * NUM_HOSTS < TRACKERS / 8) ? ((2 * NUM_HOSTS > 1) ? 2 * NUM_HOSTS : 1) :
+      ((TRACKERS / 8 > 1) ? TRACKERS / 8 : 1);
+  localparam int unsigned RESERVE_SHARE =
+      (TRACKERS / 2 > EVICT_RESERVE_RULE) ? (TRACKERS / 2 - EVICT_RESERVE_RULE) / NUM_HOSTS : 0;
   localparam logic [TRACKER_COUNT_W-1:0] RESERVE_RESET =
       TRACKER_COUNT_W'((RESERVE_SHARE > 1) ? RESERVE_SHARE : 1);
   localparam logic [TRACKER_COUNT_W-1:0] CAP_RESET = TRACKER_COUNT_W'(TRACKERS);

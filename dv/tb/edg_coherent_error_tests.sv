@@ -292,9 +292,12 @@ package edg_coherent_error_tests_pkg;
       return reserve > 1 ? reserve : 1;
     endfunction
 
-    // the larger of 1 and TRACKERS / (4 x NUM_HOSTS)
+    // the larger of 1 and (TRACKERS / 2 - the reset EVICT_RESERVE) / NUM_HOSTS
     function int host_reserve_reset();
-      return env.trackers / (4 * env.hosts) > 1 ? env.trackers / (4 * env.hosts) : 1;
+      int reserve;
+      reserve = env.trackers / 2 > evict_reserve_reset() ?
+          (env.trackers / 2 - evict_reserve_reset()) / env.hosts : 0;
+      return reserve > 1 ? reserve : 1;
     endfunction
 
     function int log_reserve_reset();

@@ -78,8 +78,10 @@ module tb_regs;
     localparam int EVICT_RESERVE_RESET_RULE =
         ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) > 1 ?
         ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) : 1;
-    localparam int RESERVE_RESET_VALUE =
-        TRACKERS / (4 * NUM_HOSTS) > 1 ? TRACKERS / (4 * NUM_HOSTS) : 1;
+    localparam int RESERVE_RULE =
+        TRACKERS / 2 > EVICT_RESERVE_RESET_RULE ?
+        (TRACKERS / 2 - EVICT_RESERVE_RESET_RULE) / NUM_HOSTS : 0;
+    localparam int RESERVE_RESET_VALUE = RESERVE_RULE > 1 ? RESERVE_RULE : 1;
     localparam int CHANNEL_END = 'h400 + 'h40 * int'(NUM_CHANNELS);
     localparam int FILTER_END = 'h600 + 'h40 * int'(NUM_CHANNELS);
     localparam int SWEEP_END = 'h800;
