@@ -1260,15 +1260,17 @@ package edg_coherent_tests_pkg;
                      alone_rate[h]
                      ));
 
-          // at the arbiter a read waits at most for the thrashing host's turn and its two evictions
-          if (p99 > alone_p99[h] + 2 * weight - 1 + 2)
+          // At the arbiter a read waits at most for one grant of each other reader, owed or in the
+          // rounds, the thrashing host's turn and its two evictions. Every host takes about the
+          // same share of the pool here, so the share account puts no reader ahead of the others.
+          if (p99 > alone_p99[h] + 2 * weight - 1 + 2 + (env.hosts - 2))
             tb_error($sformatf(
                      "%s: host %0d p99 latency %0d cycles beside the thrashing host, %0d alone, at most %0d more",
                      what,
                      h,
                      p99,
                      alone_p99[h],
-                     2 * weight + 1
+                     2 * weight + 1 + (env.hosts - 2)
                      ));
         end
         if (phase == 0) begin
