@@ -915,9 +915,11 @@ tasks or comments of the bench.
        case_slot_hold (DR32), case_walk_alternation, case_replay_evict and
        case_capture_walk, case_owed_round (a weight-8 host asking for less than its share
        takes every line it asks for beside saturating weight-1 hosts, and hosts starting at
-       once after an idle spell pause the owed round), then weighted shares within 3% without
-       noise, with noise and with
-       the log requester, and every kind of grant (first class, log, replay, strict and
+       once after an idle spell pause the owed round), case_owed_satisfied_first (a light
+       host that is satisfied wins the owed round against a heavy host owed by its open
+       level whose turn it is, DR39), then weighted shares within 3% without noise, with
+       noise and with the log requester, the hosts' satisfied and owed flags of a share
+       account of one channel against the model in every cycle, and every kind of grant (first class, log, replay, strict and
        logged) and every filter case at least once
    * - ingress
      - ``tb_edg_ingress``, ``dv/unit/ingress``
