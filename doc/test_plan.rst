@@ -436,7 +436,9 @@ Top-level tests
      - both
      - 107
      - one host missing into full sets without end beside hosts reading lines they hold,
-       whose rate and p99 latency are reported and kept near their values alone, and the
+       whose rate is kept near its value alone and whose p99 latency may grow by no more
+       than one grant of each other reader, the thrashing host's turn and its two
+       evictions, and the
        host's miss rate within the bound that its own two victim slots set, 2 / (T + 5),
        and at least a quarter of it (DR32)
    * - coherent_capture_replay
