@@ -24,6 +24,8 @@ set unit_budgets {
     log_arbiter_urgent_i {input 0.65 0.05 {}}
     qos_arbiter_max_ok_i {input 0.50 0.05 {}}
     qos_arbiter_min_ok_i {input 0.50 0.05 {}}
+    qos_arbiter_owed_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
+    qos_arbiter_satisfied_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
     regs_arbiter_inflight_limit_i {input 0.35 0.05 {}}
     regs_arbiter_log_weight_i {input 0.35 0.05 {arbiter_ingress_pop_o arbiter_log_grant_o arbiter_replay_grant_o arbiter_tracker_alloc_o arbiter_tracker_alloc_requester_o}}
     regs_arbiter_time_i {input 0.50 0.05 {}}
@@ -139,6 +141,8 @@ set unit_budgets {
     ingress_qos_backpressed_i {input 0.50 0.05 {}}
     qos_arbiter_max_ok_o {output 0.50 -0.05 {}}
     qos_arbiter_min_ok_o {output 0.50 -0.05 {}}
+    qos_arbiter_owed_o {output 0.65 -0.05 {}}
+    qos_arbiter_satisfied_o {output 0.65 -0.05 {}}
     qos_response_load_class_o {output 0.50 -0.05 {}}
     regs_qos_config_i {input 0.35 0.05 {}}
     rst_n {input 0.50 0.01 {}}
