@@ -149,6 +149,19 @@ Top-level tests
      - 170
      - the same with RD and WR at memory latency 150, the loaded latency that the trackers
        are sized for
+   * - fairness_low_latency
+     - both
+     - 171
+     - the same with RD and WR at memory latency 20, where the fullest channel queue of a
+       host paces its credits and its other queues run empty at times (DR39)
+   * - fairness_short_latency_mixed
+     - both
+     - 172
+     - the same with RD and WR at memory latency 40 (DR39)
+   * - fairness_long_latency_reads
+     - both
+     - 173
+     - the same with RD only at memory latency 150 (DR39)
    * - isolation_p99
      - large
      - 15
@@ -423,7 +436,9 @@ Top-level tests
      - both
      - 107
      - one host missing into full sets without end beside hosts reading lines they hold,
-       whose rate and p99 latency are reported and kept near their values alone, and the
+       whose rate is kept near its value alone and whose p99 latency may grow by no more
+       than one grant of each other reader, the thrashing host's turn and its two
+       evictions, and the
        host's miss rate within the bound that its own two victim slots set, 2 / (T + 5),
        and at least a quarter of it (DR32)
    * - coherent_capture_replay
@@ -902,9 +917,11 @@ tasks or comments of the bench.
        case_slot_hold (DR32), case_walk_alternation, case_replay_evict and
        case_capture_walk, case_owed_round (a weight-8 host asking for less than its share
        takes every line it asks for beside saturating weight-1 hosts, and hosts starting at
-       once after an idle spell pause the owed round), then weighted shares within 3% without
-       noise, with noise and with
-       the log requester, and every kind of grant (first class, log, replay, strict and
+       once after an idle spell pause the owed round), case_owed_satisfied_first (a light
+       host that is satisfied wins the owed round against a heavy host owed by its open
+       level whose turn it is, DR39), then weighted shares within 3% without noise, with
+       noise and with the log requester, the hosts' satisfied and owed flags of a share
+       account of one channel against the model in every cycle, and every kind of grant (first class, log, replay, strict and
        logged) and every filter case at least once
    * - ingress
      - ``tb_edg_ingress``, ``dv/unit/ingress``
@@ -991,10 +1008,15 @@ tasks or comments of the bench.
        table without the filter that refuses every coherent add (plain_build)
    * - qos
      - ``tb_qos``, ``dv/unit/control``
-     - random grants against the bucket model, the floor from zero rates and a refill at
-       the largest rate, the floor from fractional rates, second-class service that must
-       not outlast the min floor on a random host and channel, and a reset in
-       mid-traffic, with every load class at least once
+     - the large and small builds side by side, each with random grants against the bucket
+       model, the floor from zero rates and a refill at the largest rate, the floor from
+       fractional rates, second-class service that must not outlast the min floor on a
+       random host and channel, and a reset in mid-traffic, with every load class at least
+       once; the hosts' share account against a model of its rules, with the satisfied and
+       owed flags compared in every cycle under random weights and grants, each host idle
+       and each host taking every grant in turn, and round robin by weight, and the bench
+       fails unless every host was satisfied, owed and neither, and every level reached
+       both limits (DR39)
    * - regs
      - ``tb_regs``, ``dv/unit/control``
      - the large, small and formal builds and the large build without the filter side by
@@ -1111,14 +1133,16 @@ that the runner cannot read fails the target.
        the tracker's queue
    * - wait
      - a second-class requester that is a candidate in every cycle is granted
-       within the sum over the other weighted requesters of (2 x W - 1)
-       deficit-round grants to others, and a first-class one within NUM_HOSTS
-       first-class grants to others; the bound on owed grants is not proved and
-       is checked in simulation by ``edg_arbiter_sva.a_owed_wait_bound``
-     - k-induction, unbounded (k = 2), with COHERENT 1 and the filter's inputs
-       free; a bounded search of depth 10 with weights of at most 3 supplies
-       counterexamples; cover of depth 10
-     - deficit_uncapped, pointer_kept, first_class_frozen
+       within B deficit-round grants to others, B being the sum over the other
+       weighted requesters of (2 x W - 1), and within B + 8 x (B + 1)
+       second-class grants to others, owed and deficit-round together; a
+       first-class one is granted within NUM_HOSTS first-class grants to others
+     - k-induction, unbounded (k = 2), with COHERENT 1, the filter's inputs free
+       and the owed flags free, so that the bound holds for any share account; a
+       bounded search of depth 12 with weights of at most 3 supplies
+       counterexamples; cover of depth 22, which reaches both bounds
+     - deficit_uncapped, pointer_kept, first_class_frozen, owed_pause_never,
+       owed_pause_late
    * - replay
      - a presented record whose named host's head matches is granted within
        the bound of the specification, otherwise the channel diverges within
@@ -1665,6 +1689,15 @@ in the report, and the run must then be taken off the file.
    * - fairness_long_latency
      - both
      - weighted shares at memory latency 150
+   * - fairness_low_latency
+     - both
+     - weighted shares at memory latency 20
+   * - fairness_short_latency_mixed
+     - both
+     - weighted shares with RD and WR at memory latency 40
+   * - fairness_long_latency_reads
+     - both
+     - weighted shares with RD only at memory latency 150
    * - isolation_p99
      - large
      - p99 read latency with seven aggressors (DR8)

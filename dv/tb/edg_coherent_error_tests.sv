@@ -292,6 +292,14 @@ package edg_coherent_error_tests_pkg;
       return reserve > 1 ? reserve : 1;
     endfunction
 
+    // the larger of 1 and (TRACKERS / 2 - the reset EVICT_RESERVE) / NUM_HOSTS
+    function int host_reserve_reset();
+      int reserve;
+      reserve = env.trackers / 2 > evict_reserve_reset() ?
+          (env.trackers / 2 - evict_reserve_reset()) / env.hosts : 0;
+      return reserve > 1 ? reserve : 1;
+    endfunction
+
     function int log_reserve_reset();
       return env.trackers * 11 / 64 > 1 ? env.trackers * 11 / 64 : 1;
     endfunction
@@ -753,10 +761,9 @@ package edg_coherent_error_tests_pkg;
       int shared;
       int most;
       reserve = reserve_written == 0 ? 1 : reserve_written;
-      shared = env.trackers - env.hosts * (env.trackers / (2 * env.hosts)) - log_reserve_reset() -
-          reserve;
+      shared = env.trackers - env.hosts * host_reserve_reset() - log_reserve_reset() - reserve;
       if (shared < 0) shared = 0;
-      most = env.trackers / (2 * env.hosts) + shared;
+      most = host_reserve_reset() + shared;
       return most < env.trackers ? most : env.trackers;
     endfunction
 
@@ -765,6 +772,9 @@ package edg_coherent_error_tests_pkg;
       int active_value;
       int steps[4] = '{-1, 10, 0, -2};
       active_value = evict_reserve_reset();
+      // the in-flight limit would cap the entries below what the reserves leave
+      env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_MASK"));
+      env.commit();
       foreach (steps[i]) begin
         string what;
         if (steps[i] == -1) what = "EVICT_RESERVE at its reset value";
@@ -793,6 +803,7 @@ package edg_coherent_error_tests_pkg;
                    ));
       end
       env.write(EVICT_RESERVE_REG, evict_reserve_reset());
+      env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_RESET"));
       env.commit();
     endtask
 
