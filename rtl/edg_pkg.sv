@@ -696,6 +696,14 @@ package edg_pkg;
     return (opcode == OPCODE_W'(OP_RDS)) || (opcode == OPCODE_W'(OP_RDO));
   endfunction
 
+  // reset EVICT_RESERVE: the victim slots of a channel, 2 x NUM_HOSTS, where TRACKERS / 8 allows
+  function automatic int unsigned evict_reserve_reset(input int unsigned trackers,
+                                                      input int unsigned hosts);
+    int unsigned share;
+    share = (2 * hosts < trackers / 8) ? 2 * hosts : trackers / 8;
+    return (share > 1) ? share : 1;
+  endfunction
+
   // channel of a pool line, its low bits XOR two higher fields
   function automatic logic [CHANNEL_ID_W-1:0] channel_of(
       input logic [POOL_LINE_W-1:0] pool_line, input int unsigned channel_bits);

@@ -75,9 +75,7 @@ module edg_regs
   localparam logic [DEPTH_W-1:0] MAX_DEPTH_RESET = DEPTH_W'(64);
   localparam logic [DEPTH_W-1:0] MIN_DEPTH_RESET = DEPTH_W'(16);
   // the host reserves and EVICT_RESERVE take half of the entries between them
-  localparam int unsigned EVICT_RESERVE_RULE =
-      (2 * NUM_HOSTS < TRACKERS / 8) ? ((2 * NUM_HOSTS > 1) ? 2 * NUM_HOSTS : 1) :
-      ((TRACKERS / 8 > 1) ? TRACKERS / 8 : 1);
+  localparam int unsigned EVICT_RESERVE_RULE = evict_reserve_reset(TRACKERS, NUM_HOSTS);
   localparam int unsigned RESERVE_SHARE =
       (TRACKERS / 2 > EVICT_RESERVE_RULE) ? (TRACKERS / 2 - EVICT_RESERVE_RULE) / NUM_HOSTS : 0;
   localparam logic [TRACKER_COUNT_W-1:0] RESERVE_RESET =
@@ -482,9 +480,6 @@ module edg_regs
     );
   end else begin : g_no_filter
     // the active values stay at the reset values of a build with the filter
-    localparam int unsigned EVICT_SHARE =
-        (2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8;
-
     logic unused_filter_inputs;
 
     assign unused_filter_inputs = ^{filter_regs_walk_status_i, filter_regs_event_i,
@@ -495,7 +490,7 @@ module edg_regs
     assign filter_block_read_data = '0;
     assign filter_block_read_mapped = 1'b0;
     assign snoop_timeout = TIMEOUT_W'(20'h1_0000);
-    assign evict_reserve = TRACKER_COUNT_W'((EVICT_SHARE > 1) ? EVICT_SHARE : 1);
+    assign evict_reserve = TRACKER_COUNT_W'(EVICT_RESERVE_RULE);
   end
 
   // configuration out

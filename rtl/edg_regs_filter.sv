@@ -38,9 +38,8 @@ module edg_regs_filter
 );
 
   localparam logic [TIMEOUT_W-1:0] SNOOP_TIMEOUT_RESET = TIMEOUT_W'(20'h1_0000);
-  localparam int unsigned EVICT_SHARE = (2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8;
   localparam logic [TRACKER_COUNT_W-1:0] EVICT_RESERVE_RESET =
-      TRACKER_COUNT_W'((EVICT_SHARE > 1) ? EVICT_SHARE : 1);
+      TRACKER_COUNT_W'(evict_reserve_reset(TRACKERS, NUM_HOSTS));
 
   localparam int unsigned COUNTERS = 7;
   localparam int unsigned COUNT_LOOKUPS = 0;
