@@ -172,6 +172,7 @@ module edg_arbiter
   level_t                         log_open_level_q;
   logic   [SECOND_REQUESTERS-1:0] satisfied;
   logic   [SECOND_REQUESTERS-1:0] level_owed;
+  logic   [SECOND_REQUESTERS-1:0] account_grant;
   logic                           account_any;
   logic                           account_open;
   logic                           account_log;
@@ -189,22 +190,14 @@ module edg_arbiter
         weight_total = weight_total + WEIGHT_SUM_W'(requester_weight[r]);
         if (!satisfied[r]) weight_open = weight_open + WEIGHT_SUM_W'(requester_weight[r]);
       end
+      account_grant[r] = grant_q.valid && !grant_q.first_class &&
+          (grant_q.requester == REQUESTER_ID_W'(r));
     end
   end
 
-  always_comb begin
-    account_any  = 1'b0;
-    account_open = 1'b0;
-    for (int unsigned r = 0; r < SECOND_REQUESTERS; r++) begin
-      if (grant_q.valid && !grant_q.first_class && (grant_q.requester == REQUESTER_ID_W'(r))) begin
-        account_any  = 1'b1;
-        account_open = !satisfied[r];
-      end
-    end
-  end
-
-  assign account_log = grant_q.valid && !grant_q.first_class &&
-      (grant_q.requester == REQUESTER_ID_W'(LOG_REQUESTER));
+  assign account_any  = (account_grant != '0);
+  assign account_open = ((account_grant & ~satisfied) != '0);
+  assign account_log  = account_grant[LOG_REQUESTER];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
