@@ -431,7 +431,7 @@ A turn whose holder is not a candidate when the deficit rounds grant another req
 
 While a second-class requester h with a non-zero weight is a candidate in every cycle and no weight changes, the channel makes at most the sum over the other requesters r with a non-zero weight of (2 x W[r] - 1) deficit-round grants to others before it grants h. Owed grants come in addition, at most 8 for each deficit-round grant to another and 8 more, so with B that sum the channel makes at most B + 8 x (B + 1) second-class grants to others before it grants h, whatever the share account holds. First-class grants come in addition, bounded by the min rates. A first-class candidate in every cycle is granted after at most NUM_HOSTS + 1 first-class grants to others.
 
-The in-flight count of channel c holds its second-class grants from the pick until the second cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and is set near the unloaded bandwidth-delay product of a channel.
+The in-flight count of channel c holds its second-class grants from the pick until the second cycle after their R or B handshake. A second-class log requester is counted like a host. A second-class grant is made only while the count after the previous cycle was below INFLIGHT_LIMIT, so the count never exceeds the limit, except after a COMMIT that lowers it. An INFLIGHT_LIMIT of 0 stops second-class traffic. The limit keeps second-class backlog out of the memory controller, where no priority applies, and software sets it near the unloaded bandwidth-delay product of the channel's memory. The reset value does not cap a channel below its tracker entries, because that product depends on the memory attached.
 
 Share account
 -------------
@@ -461,7 +461,7 @@ Each channel has TRACKERS entries. Every host has a reserve and a cap (TRACKER r
 
 * the host may take an entry only when used[h] < reserve[h], or when used[h] < cap[h] and borrowed < shared.
 
-The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is the larger of 1 and (TRACKERS / 2 - E) / NUM_HOSTS, rounded down, where E is the reset value of EVICT_RESERVE (see Global registers), and the reset cap is TRACKERS. The host reserves and EVICT_RESERVE thus take half of the entries at reset, and the shared pool keeps what LOG_RESERVE leaves of the other half, enough for the hosts whose weighted share needs more entries than their reserve (on the large build with weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the two heaviest hosts need about 29 entries on each channel). The reset reserve is 10 on the large build, 14 on the small build and 1 on the formal build. Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or the larger of its cap and its reserve if that is lower.
+The reserve test is exact. The shared test sees allocations up to three cycles late and counts those as borrowed, so a host can be refused for a few cycles while borrowed < shared, but borrowed never exceeds shared. An entry is taken at the pick and freed when its response moves to a staging queue, for a fatal host as well. An entry of the log requester is freed in the second cycle after its R or B handshake, when its read data or its write completion passes to the trace logger, and its allocations never count as borrowed. The eviction requester takes an entry only while it has fewer than EVICT_RESERVE in use on the channel, its allocations never count as borrowed either, and its entry is freed when the eviction completes. The reset reserve is 1 and the reset cap is TRACKERS. No host holds a reservation at reset, since every MIN_RATE is 0, and one entry keeps every host able to progress. TRACKERS covers a loaded memory latency of 150 cycles at one line per cycle, and an entry that a reserve holds back unused is missing from the shared pool that the weighted shares need at that latency. Software that gives a host a minimum rate therefore sizes its reserve for it. Software keeps the sum of the host reserves, LOG_RESERVE and EVICT_RESERVE within TRACKERS. LOG_RESERVE is held back from the shared pool at all times, also while no capture or replay is in use, because the start drain of a capture does not free entries held by a host that withholds response credits. One host can therefore hold at most TRACKERS less the other hosts' reserves, LOG_RESERVE and EVICT_RESERVE, or the larger of its cap and its reserve if that is lower.
 
 Weighted share
 --------------
@@ -576,7 +576,7 @@ Offset  Register        Bits     Field            Access       Reset       Descr
 \                       [5]      replay_diverged  W1C          0           replay diverged
 \                       [6]      replay_done      W1C          0           every channel finished its replay
 0x014   IRQ_ENABLE      [6:0]    enable           RW           0           bit i passes IRQ_STATUS bit i to pool_irq_o
-0x018   INFLIGHT_LIMIT  [8:0]    limit            RW shadowed  112         second-class grants in flight per channel
+0x018   INFLIGHT_LIMIT  [8:0]    limit            RW shadowed  TRACKERS    second-class grants in flight per channel
 0x01C   RSP_TIMEOUT     [19:0]   cycles           RW shadowed  0x10000     response timeout, 0 disables
 0x020   TRACE_BASE      [11:0]   extent           RW shadowed  0           first pool extent of the trace region, 0 means none
 0x024   TIME_LO         [31:0]   time             RW           0           time bits [31:0], see Time base
@@ -599,7 +599,7 @@ Offset  Register        Bits     Field            Access       Reset       Descr
 0x05C   SNOOP_TIMEOUTS  [31:0]   count            RO           0           hosts made fatal by a snoop timeout (cause 10), wraps at 2^32
 ======  ==============  =======  ===============  ===========  ==========  ==================================================================
 
-The BUILD value is 0x2002C048 in the large build, 0x08024012 in the small build and 0x02020422 in the formal build. The EVICT_RESERVE reset value is the number of victim slots per channel, 2 x NUM_HOSTS, where TRACKERS allows it. It is the larger of 1 and the smaller of 2 x NUM_HOSTS and TRACKERS / 8, rounded down, which is 16 in the large build, 4 in the small build and 1 in the formal build (see Evictions). An EVICT_RESERVE written as 0 is used as 1 and reads back as written, because evictions must always progress. SNOOP_TIMEOUTS adds one for each host made fatal with cause 10, two for two hosts in one cycle, in the cycle in which IRQ_STATUS.host_fatal is set, and clears only in reset. An IRQ_STATUS bit is set by its event and cleared only by writing 1 to it. pool_irq_o is registered, and is high in the cycle after some bit is set in both IRQ_STATUS and IRQ_ENABLE.
+The BUILD value is 0x2002C048 in the large build, 0x08024012 in the small build and 0x02020422 in the formal build. The INFLIGHT_LIMIT reset value is 192 in the large build, 64 in the small build and 4 in the formal build. The EVICT_RESERVE reset value is the number of victim slots per channel, 2 x NUM_HOSTS, where TRACKERS allows it. It is the larger of 1 and the smaller of 2 x NUM_HOSTS and TRACKERS / 8, rounded down, which is 16 in the large build, 4 in the small build and 1 in the formal build (see Evictions). An EVICT_RESERVE written as 0 is used as 1 and reads back as written, because evictions must always progress. SNOOP_TIMEOUTS adds one for each host made fatal with cause 10, two for two hosts in one cycle, in the cycle in which IRQ_STATUS.host_fatal is set, and clears only in reset. An IRQ_STATUS bit is set by its event and cleared only by writing 1 to it. pool_irq_o is registered, and is high in the cycle after some bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 Time base
 ---------
@@ -637,7 +637,7 @@ Offset      Register     Bits     Field        Access            Reset          
 +0x3C       ERR_COUNT    [31:0]   count        RO                0                           ERR responses sent at the port, wraps
 ==========  ===========  =======  ===========  ================  ==========================  =======================================================
 
-The TRACKER reset value is 0x00C0000C in the large build, 0x00400010 in the small build and 0x00040001 in the formal build. A CREDITS allowance written as 0 is used as 1 and one above 16 as 16, and reads back as written. Any write to ERR_LOG clears it, whatever the data. REQ_COUNT counts requests that decode rejects, and RSP_COUNT and ERR_COUNT count their ERR responses. Answers are not counted in REQ_COUNT and snoops not in RSP_COUNT. Responses dropped for a fatal host are not counted and not logged.
+The TRACKER reset value is 0x00C00001 in the large build, 0x00400001 in the small build and 0x00040001 in the formal build. A CREDITS allowance written as 0 is used as 1 and one above 16 as 16, and reads back as written. Any write to ERR_LOG clears it, whatever the data. REQ_COUNT counts requests that decode rejects, and RSP_COUNT and ERR_COUNT count their ERR responses. Answers are not counted in REQ_COUNT and snoops not in RSP_COUNT. Responses dropped for a fatal host are not counted and not logged.
 
 Channel registers
 -----------------

@@ -302,10 +302,10 @@
 #define EDG_IRQ_STATUS_RESET        0x00000000u
 #define EDG_IRQ_ENABLE_RESET        0x00000000u
 
-/* INFLIGHT_LIMIT, shadowed */
+/* INFLIGHT_LIMIT, shadowed, reset depends on the build */
 #define EDG_INFLIGHT_LIMIT_SHIFT    0u
 #define EDG_INFLIGHT_LIMIT_MASK     0x000001FFu
-#define EDG_INFLIGHT_LIMIT_RESET    112u
+#define EDG_INFLIGHT_LIMIT_RESET(trackers)  ((unsigned)(trackers))
 
 /* RSP_TIMEOUT, shadowed, 0 disables */
 #define EDG_RSP_TIMEOUT_CYCLES_SHIFT  0u
@@ -621,11 +621,7 @@
 #define EDG_HOST_TRACKER_RESERVE_MASK   0x000001FFu
 #define EDG_HOST_TRACKER_CAP_SHIFT      16u
 #define EDG_HOST_TRACKER_CAP_MASK       0x01FF0000u
-#define EDG_HOST_TRACKER_RESERVE_SHARE(trackers, hosts) \
-  (((unsigned)(trackers) / 2u > EDG_EVICT_RESERVE_RESET(trackers, hosts)) ? \
-   ((unsigned)(trackers) / 2u - EDG_EVICT_RESERVE_RESET(trackers, hosts)) / (unsigned)(hosts) : 0u)
-#define EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts) \
-  ((EDG_HOST_TRACKER_RESERVE_SHARE(trackers, hosts) > 1u) ? EDG_HOST_TRACKER_RESERVE_SHARE(trackers, hosts) : 1u)
+#define EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts)  1u
 #define EDG_HOST_TRACKER_CAP_RESET(trackers)             ((unsigned)(trackers))
 #define EDG_HOST_TRACKER_RESET(trackers, hosts) \
   (EDG_FIELD_SET(EDG_HOST_TRACKER_RESERVE_RESET(trackers, hosts), EDG_HOST_TRACKER_RESERVE) | \

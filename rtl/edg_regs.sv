@@ -74,16 +74,11 @@ module edg_regs
   localparam logic [RATE_W-1:0] MAX_RATE_RESET = RATE_W'(20'h1_0000);
   localparam logic [DEPTH_W-1:0] MAX_DEPTH_RESET = DEPTH_W'(64);
   localparam logic [DEPTH_W-1:0] MIN_DEPTH_RESET = DEPTH_W'(16);
-  // the host reserves and EVICT_RESERVE take half of the entries between them
-  localparam int unsigned EVICT_RESERVE_RULE = evict_reserve_reset(TRACKERS, NUM_HOSTS);
-  localparam int unsigned RESERVE_SHARE =
-      (TRACKERS / 2 > EVICT_RESERVE_RULE) ? (TRACKERS / 2 - EVICT_RESERVE_RULE) / NUM_HOSTS : 0;
-  localparam logic [TRACKER_COUNT_W-1:0] RESERVE_RESET =
-      TRACKER_COUNT_W'((RESERVE_SHARE > 1) ? RESERVE_SHARE : 1);
+  localparam logic [TRACKER_COUNT_W-1:0] RESERVE_RESET = TRACKER_COUNT_W'(1);
   localparam logic [TRACKER_COUNT_W-1:0] CAP_RESET = TRACKER_COUNT_W'(TRACKERS);
   localparam logic [CREDIT_W-1:0] READ_CREDITS_RESET = CREDIT_W'(READ_SHARE);
   localparam logic [CREDIT_W-1:0] WRITE_CREDITS_RESET = CREDIT_W'(WRITE_SHARE);
-  localparam logic [INFLIGHT_W-1:0] INFLIGHT_LIMIT_RESET = INFLIGHT_W'(112);
+  localparam logic [INFLIGHT_W-1:0] INFLIGHT_LIMIT_RESET = INFLIGHT_W'(TRACKERS);
   localparam logic [TIMEOUT_W-1:0] RSP_TIMEOUT_RESET = TIMEOUT_W'(20'h1_0000);
   localparam logic [WEIGHT_W-1:0] LOG_WEIGHT_RESET = WEIGHT_W'(1);
   localparam int unsigned LOG_RESERVE_SHARE = TRACKERS * 11 / 64;
@@ -490,7 +485,7 @@ module edg_regs
     assign filter_block_read_data = '0;
     assign filter_block_read_mapped = 1'b0;
     assign snoop_timeout = TIMEOUT_W'(20'h1_0000);
-    assign evict_reserve = TRACKER_COUNT_W'(EVICT_RESERVE_RULE);
+    assign evict_reserve = TRACKER_COUNT_W'(evict_reserve_reset(TRACKERS, NUM_HOSTS));
   end
 
   // configuration out

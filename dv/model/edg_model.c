@@ -293,7 +293,7 @@ static const header_value_t header_values[] = {
   H(EDG_STATUS_INIT_DONE_MASK), H(EDG_STATUS_INIT_DONE_SHIFT), H(EDG_STATUS_EXT_BUSY_MASK),
   H(EDG_STATUS_EXT_BUSY_SHIFT), H(EDG_STATUS_FATAL_HOSTS_MASK), H(EDG_STATUS_FATAL_HOSTS_SHIFT),
   H(EDG_IRQ_EXTENT_DONE), H(EDG_IRQ_HOST_FATAL), H(EDG_IRQ_INIT_DONE), H(EDG_IRQ_MEM_ERROR), H(EDG_IRQ_ALL),
-  H(EDG_INFLIGHT_LIMIT_RESET), H(EDG_RSP_TIMEOUT_RESET),
+  H(EDG_RSP_TIMEOUT_RESET),
   H(EDG_EXT_OWNERS_SET_MASK), H(EDG_EXT_OWNERS_SET_SHIFT),
   H(EDG_EXT_ENTRY_INDEX_MASK), H(EDG_EXT_ENTRY_INDEX_SHIFT), H(EDG_EXT_ENTRY_POOL_EXTENT_MASK),
   H(EDG_EXT_ENTRY_POOL_EXTENT_SHIFT), H(EDG_EXT_ENTRY_READ_MASK), H(EDG_EXT_ENTRY_READ_SHIFT),
@@ -393,6 +393,8 @@ int edg_build_value(int hosts, int channel_count, int trackers, int records)
 }
 
 int edg_tracker_reset(int trackers, int hosts) { return (int)EDG_HOST_TRACKER_RESET(trackers, hosts); }
+
+int edg_inflight_limit_reset(int trackers) { return (int)EDG_INFLIGHT_LIMIT_RESET(trackers); }
 
 /* random numbers for the testbench */
 

@@ -1,6 +1,8 @@
 package edg_env_pkg;
   import edg_tb_pkg::*;
 
+  import "DPI-C" function int edg_inflight_limit_reset(input int trackers);
+
   localparam int OP_RD = 0;
   localparam int OP_WR = 1;
   localparam int OP_WRM = 2;
@@ -155,7 +157,7 @@ package edg_env_pkg;
     // every register at its reset value, as the header gives it
     task check_reset_values();
       expect_register(hdr("EDG_REG_IRQ_ENABLE"), hdr("EDG_IRQ_ENABLE_RESET"), "IRQ_ENABLE");
-      expect_register(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_RESET"),
+      expect_register(hdr("EDG_REG_INFLIGHT_LIMIT"), edg_inflight_limit_reset(trackers),
                       "INFLIGHT_LIMIT");
       expect_register(hdr("EDG_REG_RSP_TIMEOUT"), hdr("EDG_RSP_TIMEOUT_RESET"), "RSP_TIMEOUT");
       expect_register(hdr("EDG_REG_TRACE_BASE"), hdr("EDG_TRACE_BASE_RESET"), "TRACE_BASE");

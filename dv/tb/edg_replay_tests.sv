@@ -1254,7 +1254,7 @@ package edg_replay_tests_pkg;
       for (int h = 0; h < env.hosts; h++)
       env.agent[h].reissue_pause_at = streams[h].size() - env.agent[h].reissue_left;
       env.write(rh("EDG_REG_LOG_WEIGHT"), 16);
-      commit_min_rates(0, hdr("EDG_INFLIGHT_LIMIT_RESET"));
+      commit_min_rates(0, edg_inflight_limit_reset(env.trackers));
       env.read(rcreg(0, "EDG_CREG_TRACE_SPILLED"), spilled);
       begin
         longint start;
@@ -1744,7 +1744,7 @@ package edg_replay_tests_pkg;
         env.cycles(300);
         env.write(edg_host_min_rate_reg(0, 0), 0);
         env.write(edg_host_min_rate_reg(other, 1), 0);
-        env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_RESET"));
+        env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), edg_inflight_limit_reset(env.trackers));
         env.commit();
       end
       wait_streams(20000, "capture");

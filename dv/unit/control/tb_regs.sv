@@ -42,13 +42,29 @@ module tb_regs;
     return build != 3;
   endfunction
 
-  // BUILD and EVICT_RESERVE reset values as the register table lists them
+  // BUILD, INFLIGHT_LIMIT, TRACKER and EVICT_RESERVE reset values as the register tables list them
   function automatic logic [31:0] build_listed(input int unsigned build);
     case (build)
       0: return 32'h2002_C048;
       1: return 32'h0802_4012;
       2: return 32'h0202_0422;
       default: return 32'h2000_C048;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] inflight_limit_listed(input int unsigned build);
+    case (build)
+      0, 3: return 32'd192;
+      1: return 32'd64;
+      default: return 32'd4;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] tracker_listed(input int unsigned build);
+    case (build)
+      0, 3: return 32'h00C0_0001;
+      1: return 32'h0040_0001;
+      default: return 32'h0004_0001;
     endcase
   endfunction
 
@@ -78,10 +94,8 @@ module tb_regs;
     localparam int EVICT_RESERVE_RESET_RULE =
         ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) > 1 ?
         ((2 * NUM_HOSTS < TRACKERS / 8) ? 2 * NUM_HOSTS : TRACKERS / 8) : 1;
-    localparam int RESERVE_RULE =
-        TRACKERS / 2 > EVICT_RESERVE_RESET_RULE ?
-        (TRACKERS / 2 - EVICT_RESERVE_RESET_RULE) / NUM_HOSTS : 0;
-    localparam int RESERVE_RESET_VALUE = RESERVE_RULE > 1 ? RESERVE_RULE : 1;
+    localparam int RESERVE_RESET_VALUE = 1;
+    localparam int INFLIGHT_LIMIT_RESET_VALUE = TRACKERS;
     localparam int CHANNEL_END = 'h400 + 'h40 * int'(NUM_CHANNELS);
     localparam int FILTER_END = 'h600 + 'h40 * int'(NUM_CHANNELS);
     localparam int SWEEP_END = 'h800;
@@ -244,7 +258,7 @@ module tb_regs;
           'h00C: r = '{KIND_OTHER, '0, '0};
           'h010: r = '{KIND_OTHER, '0, '0};
           'h014: r = '{KIND_RW, 32'h7F, '0};
-          'h018: r = '{KIND_SHADOW, 32'h1FF, 32'd112};
+          'h018: r = '{KIND_SHADOW, 32'h1FF, 32'(INFLIGHT_LIMIT_RESET_VALUE)};
           'h01C: r = '{KIND_SHADOW, 32'hF_FFFF, 32'h1_0000};
           'h020: r = '{KIND_SHADOW, 32'hFFF, '0};
           'h024: r = '{KIND_OTHER, '0, '0};
@@ -925,6 +939,13 @@ module tb_regs;
       check_config();
       if (build_value() !== build_listed(b)) begin
         fail($sformatf("BUILD model %h, listed %h", build_value(), build_listed(b)));
+      end
+      if (info('h018).reset !== inflight_limit_listed(b)) begin
+        fail($sformatf(
+             "INFLIGHT_LIMIT model %0d, listed %0d", info('h018).reset, inflight_limit_listed(b)));
+      end
+      if (info('h114).reset !== tracker_listed(b)) begin
+        fail($sformatf("TRACKER model %h, listed %h", info('h114).reset, tracker_listed(b)));
       end
       if (COHERENT && (info('h054).reset !== 32'(EVICT_RESERVE_RESET_RULE))) begin
         fail($sformatf(
