@@ -44,6 +44,7 @@ package edg_coherent_error_tests_pkg;
   localparam int BUILD_COHERENT_BIT = 17;
   localparam int STATUS_CLEARING_BIT = 2;
   localparam int WALK_REASON_FATAL = 2;
+  localparam int OTHER_HOST_RESERVE = 5;
 
   // filter counters, in register order
   localparam int FILTER_LOOKUPS = 0;
@@ -292,12 +293,9 @@ package edg_coherent_error_tests_pkg;
       return reserve > 1 ? reserve : 1;
     endfunction
 
-    // the larger of 1 and (TRACKERS / 2 - the reset EVICT_RESERVE) / NUM_HOSTS
+    // one entry on every build
     function int host_reserve_reset();
-      int reserve;
-      reserve = env.trackers / 2 > evict_reserve_reset() ?
-          (env.trackers / 2 - evict_reserve_reset()) / env.hosts : 0;
-      return reserve > 1 ? reserve : 1;
+      return 1;
     endfunction
 
     function int log_reserve_reset();
@@ -756,15 +754,18 @@ package edg_coherent_error_tests_pkg;
       env.cycles(20);
     endtask
 
+    // host 0 at its reset reserve, the others at OTHER_HOST_RESERVE, and never more than its tags
     function int tracker_most(int reserve_written);
       int reserve;
       int shared;
       int most;
       reserve = reserve_written == 0 ? 1 : reserve_written;
-      shared = env.trackers - env.hosts * host_reserve_reset() - log_reserve_reset() - reserve;
+      shared = env.trackers - host_reserve_reset() - (env.hosts - 1) * OTHER_HOST_RESERVE -
+          log_reserve_reset() - reserve;
       if (shared < 0) shared = 0;
       most = host_reserve_reset() + shared;
-      return most < env.trackers ? most : env.trackers;
+      if (most > env.trackers) most = env.trackers;
+      return most < hdr("EDG_MAX_OUTSTANDING") ? most : hdr("EDG_MAX_OUTSTANDING");
     endfunction
 
     task evict_reserve_in_use();
@@ -772,7 +773,13 @@ package edg_coherent_error_tests_pkg;
       int active_value;
       int steps[4] = '{-1, 10, 0, -2};
       active_value = evict_reserve_reset();
-      // the in-flight limit would cap the entries below what the reserves leave
+
+      // The other hosts' reserves are raised, so that the shared pool and not the 128 tags of
+      // host 0 bounds its entries on every build, and INFLIGHT_LIMIT is kept out of the way.
+      for (int h = 1; h < env.hosts; h++)
+        env.write(env.hreg(h, "EDG_HREG_TRACKER"),
+                  env.place(OTHER_HOST_RESERVE, "EDG_HOST_TRACKER_RESERVE") |
+                  env.place(env.trackers, "EDG_HOST_TRACKER_CAP"));
       env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_MASK"));
       env.commit();
       foreach (steps[i]) begin
@@ -803,7 +810,9 @@ package edg_coherent_error_tests_pkg;
                    ));
       end
       env.write(EVICT_RESERVE_REG, evict_reserve_reset());
-      env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), hdr("EDG_INFLIGHT_LIMIT_RESET"));
+      for (int h = 1; h < env.hosts; h++)
+        env.write(env.hreg(h, "EDG_HREG_TRACKER"), edg_tracker_reset(env.trackers, env.hosts));
+      env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), edg_inflight_limit_reset(env.trackers));
       env.commit();
     endtask
 
