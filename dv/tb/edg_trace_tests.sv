@@ -810,6 +810,9 @@ package edg_trace_tests_pkg;
       real    captured_pairs;
       longint line;
       capture_bring_up();
+      // the limit set as the specification advises, near the memory model's bandwidth-delay product
+      env.write(hdr("EDG_REG_INFLIGHT_LIMIT"), 112);
+      env.commit();
       for (int h = 0; h < env.hosts; h++) saturate(h);
       env.cycles(1000);
       consecutive_pairs(3000, live_pairs);
