@@ -839,14 +839,12 @@ One run is listed.
    * - single_host_rate
      - small
      - ``single_host_rate: one host alone reached [0-9.]+% of its ceiling``
-     - The ceiling is set by the tracker entries. One host may hold 33 entries (its
-       reserve of 16 and the 17 shared entries that the other host's reserve,
-       LOG_RESERVE and EVICT_RESERVE leave) over an entry round trip of about 121 cycles,
-       which is 0.272 lines per cycle, and the host reaches 96.1% of it against the 97%
-       threshold. The
-       shared test of the tracker may refuse the host for a few cycles while shared
-       entries are free, as the Trackers section of the specification allows, and the
-       ceiling leaves this out.
+     - The ceiling is set by the tracker entries that one host may hold beside the other
+       host's reserve, LOG_RESERVE and EVICT_RESERVE, and the host stays below the 97%
+       threshold. The shared test of the tracker may refuse the host for a few cycles
+       while shared entries are free, as the Trackers section of the specification
+       allows, and the ceiling leaves this out. The entries, the ceiling and the share
+       reached are given in ``dv/tests/known_failures.txt``.
 
 Runs outside CI
 ---------------
