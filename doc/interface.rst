@@ -1155,7 +1155,9 @@ select      r+6    source selected, response register loaded
 port        r+7    response at the port, tag released
 ==========  =====  ============================================================================
 
-In the move stage a channel picks among the hosts that have a response or snoop listed and a free staging entry. The hosts whose oldest listed response has waited longest are picked ahead of the others, as are hosts with a snoop listed, and round robin decides among them. The ages are those of the cycle before the pick and are kept modulo 256 cycles. A host that takes a large part of a channel's responses therefore does not wait a round of the other hosts for each response while its tags are held.
+In the move stage a channel picks one host among those that have a response or snoop listed and a free staging entry. The hosts with a snoop listed and the hosts short of tags form a first group, and the pick is made within the first group whenever one of its hosts can be picked. After 8 picks in a row from the first group, each made while a host outside the group also had a response listed and a free staging entry, the next pick is made among all hosts. Among the hosts picked from, those whose list head is the oldest on the channel and those with a snoop listed go first, and round robin decides among them. The oldest head is taken over every host with a response listed, with the ages of the cycle before the pick, kept modulo 256 cycles.
+
+A host is short of tags in the pick of cycle p when its outstanding count (see Tags and outstanding requests) was at least 112 in cycle p-2. The comparison is registered in the host's ingress and again in each channel. Such a host is close to its limit of 128, and every cycle that its responses wait in a list takes rate from it, whereas the arbiter sets the rates of the other hosts. A host whose responses wait gains outstanding requests until it joins the group, and the pause bounds the wait of a host outside it. The oldest-first order keeps a host that takes a large part of a channel's responses from waiting a round of the other hosts for each response while its tags are held.
 
 Protocol models
 ===============

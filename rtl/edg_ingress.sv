@@ -68,6 +68,9 @@ module edg_ingress
     output host_state_t ingress_regs_state_o,
     output logic        ingress_regs_request_o,
 
+    // outstanding count near its limit, for the move stage of every channel
+    output logic ingress_tracker_tags_short_o,
+
     // snoops and answers
     input  snoop_sent_t response_ingress_snoop_i,
     output answer_t     ingress_tracker_answer_o,
@@ -121,6 +124,7 @@ module edg_ingress
   logic                                                link_fall;
   logic                                                restart_accept;
   logic          [   OUTSTANDING_W:0]                  outstanding_q;
+  logic                                                tags_short_q;
   logic          [          TAGS-1:0]                  tag_busy_q;
   logic          [          TAGS-1:0]                  tag_set;
   logic          [          TAGS-1:0]                  tag_clear;
@@ -399,6 +403,11 @@ module edg_ingress
     end else if (accept_i1 != response_ingress_release_i.valid) begin
       outstanding_q <= accept_i1 ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tags_short_q <= 1'b0;
+    else tags_short_q <= (outstanding_q >= (OUTSTANDING_W + 1)'(TAGS_SHORT_OUTSTANDING));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -896,6 +905,7 @@ module edg_ingress
   assign ingress_fatal_o                  = fatal_q;
   assign ingress_qos_backpressed_o        = backpressed_q;
   assign ingress_regs_request_o           = request_pulse_q;
+  assign ingress_tracker_tags_short_o     = tags_short_q;
   assign ingress_regs_state_o.fatal       = fatal_q;
   assign ingress_regs_state_o.cause       = cause_q;
   assign ingress_regs_state_o.active      = active_q;

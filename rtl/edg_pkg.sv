@@ -6,6 +6,7 @@ package edg_pkg;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned TAGS = 256;
   localparam int unsigned MAX_OUTSTANDING = 128;
+  localparam int unsigned TAGS_SHORT_OUTSTANDING = MAX_OUTSTANDING - MAX_OUTSTANDING / 8;
   localparam int unsigned OUTSTANDING_W = 8;
   localparam int unsigned OPCODE_W = 4;
   localparam int unsigned RECORD_OPCODE_W = 3;

@@ -150,6 +150,7 @@ module edg_top
   logic [NUM_HOSTS-1:0] ingress_qos_backpressed;
   host_state_t [NUM_HOSTS-1:0] ingress_regs_state;
   logic [NUM_HOSTS-1:0] ingress_regs_request;
+  logic [NUM_HOSTS-1:0] ingress_tracker_tags_short;
   host_event_t [NUM_HOSTS-1:0] response_regs_event;
   answer_t [NUM_HOSTS-1:0] ingress_tracker_answer;
   snoop_sent_t [NUM_HOSTS-1:0] response_ingress_snoop;
@@ -370,6 +371,7 @@ module edg_top
         .ingress_qos_backpressed_o        (ingress_qos_backpressed[h]),
         .ingress_regs_state_o             (ingress_regs_state[h]),
         .ingress_regs_request_o           (ingress_regs_request[h]),
+        .ingress_tracker_tags_short_o     (ingress_tracker_tags_short[h]),
         .response_ingress_snoop_i         (response_ingress_snoop[h]),
         .ingress_tracker_answer_o         (ingress_tracker_answer[h]),
         .regs_ingress_snoop_timeout_i     (regs_config.snoop_timeout),
@@ -657,6 +659,7 @@ module edg_top
         .filter_tracker_plan_i            (filter_tracker_plan),
         .ingress_tracker_answer_i         (channel_answer),
         .ingress_tracker_fatal_i          (ingress_fatal),
+        .ingress_tracker_tags_short_i     (ingress_tracker_tags_short),
         .regs_tracker_evict_reserve_i     (regs_config.evict_reserve),
         .tracker_arbiter_evict_entry_ok_o (tracker_arbiter_evict_entry_ok),
         .tracker_filter_evicted_o         (tracker_filter_evicted),

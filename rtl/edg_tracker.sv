@@ -88,6 +88,7 @@ module edg_tracker
     output logic      [HOST_ID_W-1:0] tracker_response_host_o,
     input  logic      [NUM_HOSTS-1:0] response_tracker_credit_i,
     output logic      [NUM_HOSTS-1:0] tracker_ingress_snoop_held_o,
+    input  logic      [NUM_HOSTS-1:0] ingress_tracker_tags_short_i,
 
     output channel_event_t tracker_regs_event_o
 );
@@ -429,7 +430,8 @@ module edg_tracker
       .tracker_response_o       (tracker_response_o),
       .tracker_response_host_o  (tracker_response_host_o),
       .response_tracker_credit_i(response_tracker_credit_i),
-      .ready_snoop_held_o       (tracker_ingress_snoop_held_o)
+      .ready_snoop_held_o       (tracker_ingress_snoop_held_o),
+      .ingress_tracker_tags_short_i(ingress_tracker_tags_short_i)
   );
 
   // channel events, grants of host requests only

@@ -40,7 +40,10 @@ module edg_tracker_ready
     input  logic      [NUM_HOSTS-1:0] response_tracker_credit_i,
 
     // snoops listed or moving, per host
-    output logic [NUM_HOSTS-1:0] ready_snoop_held_o
+    output logic [NUM_HOSTS-1:0] ready_snoop_held_o,
+
+    // hosts near their outstanding limit
+    input logic [NUM_HOSTS-1:0] ingress_tracker_tags_short_i
 );
 
   localparam int unsigned STAGING_CREDIT_W = $clog2(STAGING_DEPTH + 1);
@@ -49,6 +52,8 @@ module edg_tracker_ready
   localparam int unsigned PUSH_COUNT_W = $clog2(COMPLETE_PORTS + 1);
   localparam int unsigned SNOOP_COUNT_W = $clog2(SNOOP_NODES + 1);
   localparam int unsigned STAMP_W = 8;
+  localparam int unsigned GROUP_RUN = 8;
+  localparam int unsigned GROUP_RUN_W = $clog2(GROUP_RUN + 1);
 
   // A snoop waits in its host's snoop queue with the count of responses that
   // had joined the host's list before it. It moves once that many responses
@@ -101,6 +106,17 @@ module edg_tracker_ready
   snoop_node_t pick_node;
 
   logic [NUM_HOSTS-1:0] pick_oldest;
+  logic [NUM_HOSTS-1:0] pick_candidate;
+
+  // first group
+  logic [NUM_HOSTS-1:0] tags_short_q;
+  logic [NUM_HOSTS-1:0] first_group;
+  logic [NUM_HOSTS-1:0] group_request;
+  logic [NUM_HOSTS-1:0] group_oldest;
+  logic group_pick;
+  logic outside_waiting;
+  logic [GROUP_RUN_W-1:0] group_run_q;
+  logic group_pause_q;
 
   // A credit pulse is usable in the cycle it arrives, which shortens the
   // staging loop by one cycle.
@@ -111,12 +127,44 @@ module edg_tracker_ready
   // one response each, and its port idled while its responses held their tags in the lists.
   assign pick_oldest = pick_request & (oldest_q | snoop_listed);
 
+  // Hosts short of tags form a first group with the hosts that have a snoop listed, and the pick
+  // stays within it while it has a candidate. Such a host loses rate for every cycle that its
+  // responses wait here, whereas the arbiter sets the rates of the others.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tags_short_q <= '0;
+    else tags_short_q <= ingress_tracker_tags_short_i;
+  end
+
+  assign first_group = tags_short_q | snoop_listed;
+  assign group_request = pick_request & first_group;
+  assign group_oldest = group_request & (oldest_q | snoop_listed);
+  assign group_pick = !group_pause_q && (group_request != '0);
+  assign pick_candidate = group_pick ? ((group_oldest != '0) ? group_oldest : group_request) :
+      ((pick_oldest != '0) ? pick_oldest : pick_request);
+
+  // After GROUP_RUN picks in a row from the group while a host outside it could be picked, the
+  // next pick is made among all hosts. This bounds the wait of the hosts outside the group.
+  assign outside_waiting = (pick_request & ~first_group) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_run_q   <= '0;
+      group_pause_q <= 1'b0;
+    end else if (group_pick && outside_waiting) begin
+      group_run_q   <= group_run_q + 1'b1;
+      group_pause_q <= (group_run_q == GROUP_RUN_W'(GROUP_RUN - 1));
+    end else begin
+      group_run_q   <= '0;
+      group_pause_q <= 1'b0;
+    end
+  end
+
   edg_rr_arbiter #(
       .WIDTH(NUM_HOSTS)
   ) u_pick (
       .clk          (clk),
       .rst_n        (rst_n),
-      .request_i    ((pick_oldest != '0) ? pick_oldest : pick_request),
+      .request_i    (pick_candidate),
       .advance_i    (1'b1),
       .grant_o      (pick_grant),
       .grant_valid_o(pick_any)

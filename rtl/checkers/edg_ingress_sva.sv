@@ -28,6 +28,7 @@ module edg_ingress_sva
     input logic                              ingress_fatal_o,
     input fatal_e                            state_cause,
     input logic           [ OUTSTANDING_W:0] state_outstanding,
+    input logic                              ingress_tracker_tags_short_o,
 
     // internal state
     input logic        [      CREDIT_W-1:0]                  held_read_q,
@@ -89,6 +90,7 @@ module edg_ingress_sva
 
   localparam int unsigned COUNT_W = $clog2(HEADER_DEPTH + 1);
   localparam int unsigned INDEX_W = $clog2(HEADER_DEPTH);
+  localparam logic [OUTSTANDING_W:0] TAGS_SHORT_AT = 112;
 
   default clocking @(posedge clk);
   endclocking
@@ -152,6 +154,8 @@ module edg_ingress_sva
   assert property (outstanding_q == (OUTSTANDING_W + 1)'(unsigned'($countones(tag_busy_q))));
   a_state_outstanding :
   assert property (state_outstanding == outstanding_q);
+  a_tags_short :
+  assert property (ingress_tracker_tags_short_o == $past(outstanding_q >= TAGS_SHORT_AT));
 
   // fatal isolation
   a_accept_not_fatal :
@@ -482,6 +486,7 @@ bind edg_ingress edg_ingress_sva #(
     .ingress_fatal_o               (ingress_fatal_o),
     .state_cause                   (ingress_regs_state_o.cause),
     .state_outstanding             (ingress_regs_state_o.outstanding),
+    .ingress_tracker_tags_short_o  (ingress_tracker_tags_short_o),
     .held_read_q                   (held_read_q),
     .held_write_q                  (held_write_q),
     .read_credit_d                 (read_credit_d),

@@ -33,10 +33,17 @@ module edg_tracker_ready_sva
     input snoop_e                      move1_kind_q,
     input logic                        move_entries_free_o,
     input logic      [HOST_LINE_W-1:0] entries_move_line_i,
-    input response_t                   tracker_response_o
+    input response_t                   tracker_response_o,
+
+    // host pick
+    input logic [NUM_HOSTS-1:0] ingress_tracker_tags_short_i,
+    input logic [NUM_HOSTS-1:0] pick_request,
+    input logic [NUM_HOSTS-1:0] pick_grant,
+    input logic                 group_pause_q
 );
 
   localparam int unsigned KEY_W = 33;
+  localparam int unsigned GROUP_RUN_LIMIT = 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -166,6 +173,42 @@ module edg_tracker_ready_sva
   a_message_from_move :
   assert property (tracker_response_o.valid |-> $past(move_any));
 
+  // The first group holds the hosts with a snoop listed and those whose tags-short flag arrived
+  // in the cycle before. The run counts the picks in a row that passed over a host outside the
+  // group, one that could be picked, without a pause.
+  logic [NUM_HOSTS-1:0] tags_short_seen_q;
+  logic [NUM_HOSTS-1:0] group;
+  logic [NUM_HOSTS-1:0] outside_waiting;
+  logic [3:0] passed_over_q;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_group
+    assign group[h] = tags_short_seen_q[h] || (snoop_count[h] != '0);
+  end
+
+  assign outside_waiting = pick_request & ~group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_short_seen_q <= '0;
+      passed_over_q <= '0;
+    end else begin
+      tags_short_seen_q <= ingress_tracker_tags_short_i;
+      if ((outside_waiting != '0) && ((pick_grant & outside_waiting) == '0) && !group_pause_q) begin
+        passed_over_q <= passed_over_q + 1'b1;
+      end else begin
+        passed_over_q <= '0;
+      end
+    end
+  end
+
+  a_group_first :
+  assert property (!group_pause_q && ((pick_request & group) != '0) |->
+      (pick_grant & ~group) == '0);
+  a_pause_bound :
+  assert property (passed_over_q <= 4'(GROUP_RUN_LIMIT));
+  a_pause_after_run :
+  assert property (group_pause_q |-> passed_over_q == 4'(GROUP_RUN_LIMIT));
+
   // the age of a list is the age of its head entry
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_head_stamp
     a_head_stamp :
@@ -199,5 +242,9 @@ bind edg_tracker_ready edg_tracker_ready_sva #(
     .move1_kind_q                (move1_kind_q),
     .move_entries_free_o         (move_entries_free_o),
     .entries_move_line_i         (entries_move_line_i),
-    .tracker_response_o          (tracker_response_o)
+    .tracker_response_o          (tracker_response_o),
+    .ingress_tracker_tags_short_i(ingress_tracker_tags_short_i),
+    .pick_request                (pick_request),
+    .pick_grant                  (pick_grant),
+    .group_pause_q               (group_pause_q)
 );

@@ -36,6 +36,7 @@ module edg_formal_channel
     output logic                   [     HOST_ID_W-1:0]   response_host_o,
     output logic                   [     NUM_HOSTS-1:0]   snoop_held_o,
     input  logic                   [     NUM_HOSTS-1:0]   response_credit_i,
+    input  logic                   [     NUM_HOSTS-1:0]   tags_short_i,
 
     // memory slave
     input logic                    mem_awready_i,
@@ -162,6 +163,7 @@ module edg_formal_channel
       .tracker_response_host_o          (response_host_o),
       .tracker_ingress_snoop_held_o     (snoop_held_o),
       .response_tracker_credit_i        (response_credit_i),
+      .ingress_tracker_tags_short_i     (tags_short_i),
       .tracker_regs_event_o             (),
       .filter_tracker_plan_i            ('0),
       .ingress_tracker_answer_i         ('0),

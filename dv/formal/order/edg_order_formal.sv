@@ -34,8 +34,9 @@ module edg_order_formal
     input logic [             1:0] mem_rresp_i,
     input logic                    mem_ruser_i,
 
-    // staging queues of the response unit
+    // staging queues of the response unit, and the hosts short of tags
     input logic [NUM_HOSTS-1:0] staging_pop_i,
+    input logic [NUM_HOSTS-1:0] tags_short_i,
 
     // configuration, free in every cycle
     input logic [NUM_HOSTS-1:0][TRACKER_COUNT_W-1:0] reserve_i,
@@ -115,6 +116,7 @@ module edg_order_formal
       .response_host_o  (response_host),
       .snoop_held_o     (),
       .response_credit_i(staging_credit_q),
+      .tags_short_i     (tags_short_i),
       .mem_awready_i    (mem_awready_i),
       .mem_wready_i     (mem_wready_i),
       .mem_arready_i    (mem_arready_i),

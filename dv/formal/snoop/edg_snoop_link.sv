@@ -27,6 +27,7 @@ module edg_snoop_link
     input logic            [NUM_HOSTS-1:0] fatal_i,
     input logic            [NUM_HOSTS-1:0] active_i,
     input logic            [NUM_HOSTS-1:0] host_credit_i,
+    input logic            [NUM_HOSTS-1:0] tags_short_i,
     input error_response_t [NUM_HOSTS-1:0] error_head_i,
     input load_class_e     [NUM_HOSTS-1:0] load_class_i,
     input logic            [TIMEOUT_W-1:0] response_timeout_i,
@@ -126,7 +127,8 @@ module edg_snoop_link
         .tracker_response_o          (response[c]),
         .tracker_response_host_o     (response_host[c]),
         .response_tracker_credit_i   (credit[c]),
-        .ready_snoop_held_o          (ready_held[c])
+        .ready_snoop_held_o          (ready_held[c]),
+        .ingress_tracker_tags_short_i(tags_short_i)
     );
     // verilator lint_on PINCONNECTEMPTY
   end

@@ -101,6 +101,7 @@ module tb_edg_tracker_bench
   logic [NUM_HOSTS-1:0] staging_credit;
   channel_event_t regs_event;
   logic [NUM_HOSTS-1:0] snoop_held;
+  logic [NUM_HOSTS-1:0] tags_short_q;
   log_wdata_read_t log_wdata_read;
   wdata_t log_wdata_q;
   log_rdata_t log_rdata;
@@ -133,6 +134,7 @@ module tb_edg_tracker_bench
       .filter_tracker_plan_i            ('0),
       .ingress_tracker_answer_i         ('0),
       .ingress_tracker_fatal_i          ('0),
+      .ingress_tracker_tags_short_i     (tags_short_q),
       .tracker_filter_evicted_o         (evicted),
       .tracker_regs_coherent_o          (coherent_event),
       .tracker_ingress_wdata_read_o     (wdata_read),
@@ -853,6 +855,17 @@ module tb_edg_tracker_bench
     end
   end else begin : g_staging
     assign staging_credit = credit_q;
+  end
+
+  // tags-short flags of the hosts, flipped at random
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tags_short_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if ($urandom_range(99) < 5) tags_short_q[h] <= !tags_short_q[h];
+      end
+    end
   end
 
   // staging model: two per host, popped at random, a credit pulse per pop

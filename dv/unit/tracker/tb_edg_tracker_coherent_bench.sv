@@ -99,6 +99,7 @@ module tb_edg_tracker_coherent_bench
   logic [NUM_HOSTS-1:0] credit_q;
   channel_event_t regs_event;
   logic [NUM_HOSTS-1:0] snoop_held;
+  logic [NUM_HOSTS-1:0] tags_short_q;
 
   // verilator lint_off PINCONNECTEMPTY
   edg_tracker #(
@@ -130,6 +131,7 @@ module tb_edg_tracker_coherent_bench
       .filter_tracker_plan_i            (plan),
       .ingress_tracker_answer_i         (answer_q),
       .ingress_tracker_fatal_i          (fatal),
+      .ingress_tracker_tags_short_i     (tags_short_q),
       .tracker_filter_evicted_o         (evicted),
       .tracker_regs_coherent_o          (coherent_event),
       .tracker_ingress_wdata_read_o     (wdata_read),
@@ -178,6 +180,17 @@ module tb_edg_tracker_coherent_bench
       .tracker_regs_event_o             (regs_event)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // tags-short flags of the hosts, flipped at random
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tags_short_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if ($urandom_range(99) < 5) tags_short_q[h] <= !tags_short_q[h];
+      end
+    end
+  end
 
   // reference model of the outcome table
 

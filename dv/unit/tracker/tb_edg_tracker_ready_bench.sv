@@ -10,6 +10,9 @@ module tb_edg_tracker_ready_bench
   localparam int unsigned REUSE_DELAY = 3;
   localparam int unsigned IDLE_LATENCY = 3;
   localparam int unsigned ERROR_LIMIT = 100;
+  localparam int unsigned GROUP_RUN = 8;
+  // four entries seldom leave hosts of both kinds waiting
+  localparam int unsigned GROUP_MOVES_MIN = (TRACKERS > 4) ? 1000 : 50;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,6 +33,10 @@ module tb_edg_tracker_ready_bench
   int pushing_host;
   int unsigned host0_cap;
   logic time_idle;
+  int unsigned short_flip_percent;
+  logic short_fixed;
+  logic [NUM_HOSTS-1:0] short_value;
+  int unsigned host0_push_percent;
 
   // dut ports
   logic [COMPLETE_PORTS-1:0] push_q;
@@ -52,6 +59,7 @@ module tb_edg_tracker_ready_bench
   logic [HOST_ID_W-1:0] response_host;
   logic [NUM_HOSTS-1:0] staging_credit_q;
   logic [NUM_HOSTS-1:0] snoop_held;
+  logic [NUM_HOSTS-1:0] tags_short_q;
 
   edg_tracker_ready #(
       .NUM_HOSTS(NUM_HOSTS),
@@ -78,7 +86,8 @@ module tb_edg_tracker_ready_bench
       .tracker_response_o          (response),
       .tracker_response_host_o     (response_host),
       .response_tracker_credit_i   (staging_credit_q),
-      .ready_snoop_held_o          (snoop_held)
+      .ready_snoop_held_o          (snoop_held),
+      .ingress_tracker_tags_short_i(tags_short_q)
   );
 
   task automatic check(input logic ok, input string what);
@@ -161,6 +170,7 @@ module tb_edg_tracker_ready_bench
           end while ((state[entry] != ENTRY_FREE || reusable_at[entry] > cycle) && tries < 8);
           if (state[entry] == ENTRY_FREE && reusable_at[entry] <= cycle) begin
             host = (pushing_host < 0) ? $urandom_range(NUM_HOSTS - 1) : pushing_host;
+            if ($urandom_range(99) < host0_push_percent) host = 0;
             if (host == 0 && host0_listed >= host0_cap) host = $urandom_range(NUM_HOSTS - 1, 1);
             if (host == 0) host0_listed++;
             state[entry] = ENTRY_LISTED;
@@ -239,6 +249,19 @@ module tb_edg_tracker_ready_bench
     if (rst_n) begin
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         if (snoops_queued[h] == 0) check(snoop_room[h], "no snoop room for an empty queue");
+      end
+    end
+  end
+
+  // tags-short flags: held at a set value, or flipped at random
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tags_short_q <= '0;
+    end else if (short_fixed) begin
+      tags_short_q <= short_value;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+        if ($urandom_range(99) < short_flip_percent) tags_short_q[h] <= !tags_short_q[h];
       end
     end
   end
@@ -351,28 +374,44 @@ module tb_edg_tracker_ready_bench
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Move order across hosts: a pick goes to a host whose listed head was the oldest in the cycle
-  // before, when such a host has a staging credit. The model keeps the join cycle of every listed
-  // response and the staging credits. Snoop moves take credits unseen here, so the credits are
-  // set again at the start of the phase that checks the order, which has no snoops.
+  // Move order across hosts. The hosts picked from are those of the first group that can be
+  // picked, or all hosts that can be picked when the group has none or is paused. A host is in
+  // the group when its tags-short flag was driven in the cycle before the pick (the unit
+  // registers it once), and the group pauses for one pick after GROUP_RUN picks in a row from it
+  // while a host outside it could be picked. Among the hosts picked from, those whose listed head
+  // was the oldest of all heads in the cycle before go first. The model keeps the join cycle of
+  // every listed response and the staging credits. Snoop moves take credits unseen here, so the
+  // credits are set again at the start of each phase that checks the order, which has no snoops.
   localparam int unsigned AGE_LIMIT = 256;
 
   int unsigned joined[NUM_HOSTS][$];
   int model_credit[NUM_HOSTS];
   logic [NUM_HOSTS-1:0] oldest_before;
-  logic check_oldest = 1'b0;
+  logic [NUM_HOSTS-1:0] short_before;
+  int unsigned model_run;
+  logic model_pause;
+  logic check_order = 1'b0;
   int unsigned oldest_checked = 0;
   int unsigned oldest_passed = 0;
+  int unsigned group_moves = 0;
+  int unsigned pause_moves = 0;
+  int unsigned pauses = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       oldest_before = '0;
+      short_before = '0;
+      model_run = 0;
+      model_pause = 1'b0;
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         joined[h].delete();
         model_credit[h] = STAGING_DEPTH;
       end
     end else begin
       logic [NUM_HOSTS-1:0] requesting;
+      logic [NUM_HOSTS-1:0] group_ready;
+      logic [NUM_HOSTS-1:0] other_ready;
+      logic [NUM_HOSTS-1:0] picked_from;
       logic [NUM_HOSTS-1:0] oldest_now;
       logic young;
       int unsigned first;
@@ -381,17 +420,38 @@ module tb_edg_tracker_ready_bench
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         requesting[h] = (joined[h].size() != 0) && ((model_credit[h] > 0) || staging_credit_q[h]);
       end
+      group_ready = requesting & short_before;
+      other_ready = requesting & ~short_before;
+      picked_from = (!model_pause && (group_ready != '0)) ? group_ready : requesting;
+      if (check_order) begin
+        check(buffer_read || (requesting == '0), $sformatf(
+              "no move while hosts %b could move", requesting));
+        if (model_pause && (other_ready != '0)) pauses++;
+      end
       if (buffer_read) begin
         host = entry_host[buffer_address];
-        if (check_oldest && ((oldest_before & requesting) != '0)) begin
-          check(oldest_before[host], $sformatf(
-                "host %0d moved while an older head of host set %b had a credit", host,
-                oldest_before & requesting));
-          oldest_checked++;
-        end else if (check_oldest) begin
-          oldest_passed++;
+        if (check_order) begin
+          check(picked_from[host], $sformatf(
+                "host %0d moved, expected one of %b (short %b, paused %0b)", host, picked_from,
+                short_before, model_pause));
+          if ((oldest_before & picked_from) != '0) begin
+            check(oldest_before[host], $sformatf(
+                  "host %0d moved while an older head of host set %b could move", host,
+                  oldest_before & picked_from));
+            oldest_checked++;
+          end else begin
+            oldest_passed++;
+          end
+          if (!model_pause && (group_ready != '0) && (other_ready != '0)) group_moves++;
+          if (model_pause && other_ready[host]) pause_moves++;
         end
       end
+
+      // group runs and the pause of the next pick
+      if (!model_pause && (group_ready != '0) && (other_ready != '0)) model_run++;
+      else model_run = 0;
+      model_pause = (model_run == GROUP_RUN);
+      short_before = tags_short_q;
 
       // the oldest heads of this cycle, which the next pick follows
       first = cycle;
@@ -419,6 +479,21 @@ module tb_edg_tracker_ready_bench
     end
   end
 
+  // a phase that checks the order starts from empty lists and full credits
+  task automatic start_order_phase();
+    snoop_percent = 0;
+    push_percent  = 0;
+    repeat (20) @(posedge clk);
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      drain_percent[h] = 100;
+      check(staged[h].size() == 0 && order[h].size() == 0, "messages left before the order phase");
+      model_credit[h] = STAGING_DEPTH;
+    end
+    model_run   = 0;
+    model_pause = 1'b0;
+    check_order = 1'b1;
+  endtask
+
   task automatic drain(input string name, input int unsigned count);
     int unsigned start;
     start = cycle;
@@ -445,6 +520,10 @@ module tb_edg_tracker_ready_bench
     pushing_host = -1;
     host0_cap = TRACKERS;
     time_idle = 1'b0;
+    short_flip_percent = 5;
+    short_fixed = 1'b0;
+    short_value = '0;
+    host0_push_percent = 0;
     for (int unsigned e = 0; e < TRACKERS; e++) begin
       state[e] = ENTRY_FREE;
       reusable_at[e] = 0;
@@ -510,24 +589,59 @@ module tb_edg_tracker_ready_bench
       drain("withheld credits", 0);
     end
 
-    // Oldest head first. Every host drains at once, and three completions a cycle keep the
-    // lists long, so heads of several ages wait while one response moves per cycle.
-    snoop_percent = 0;
-    push_percent = 0;
-    repeat (20) @(posedge clk);
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      drain_percent[h] = 100;
-      check(staged[h].size() == 0 && order[h].size() == 0, "messages left before the order phase");
-      model_credit[h] = STAGING_DEPTH;
-    end
-    check_oldest = 1'b1;
+    // Oldest head first, no host short of tags. Every host drains at once, and three completions
+    // a cycle keep the lists long, so heads of several ages wait while one response moves per
+    // cycle.
+    short_fixed = 1'b1;
+    short_value = '0;
+    start_order_phase();
     push_percent = 70;
     drain("oldest first", 8000);
-    check_oldest = 1'b0;
+    check_order = 1'b0;
     $display("%s: %0d moves checked against the oldest head, %0d with no such head", build_name,
              oldest_checked, oldest_passed);
     check(oldest_checked > 1000, $sformatf("%0d moves checked against the oldest head",
                                            oldest_checked));
+
+    // tags-short flags at random
+    short_fixed = 1'b0;
+    short_flip_percent = 10;
+    start_order_phase();
+    push_percent = 70;
+    drain("tags short at random", 8000);
+    check_order = 1'b0;
+    $display("%s: %0d group moves with a host outside waiting, %0d pauses", build_name,
+             group_moves, pauses);
+    check(group_moves > GROUP_MOVES_MIN, $sformatf(
+          "%0d group moves with a host outside waiting", group_moves));
+
+    // Host 0 short of tags, the others not. Most completions are host 0's, so the group keeps a
+    // candidate for runs of GROUP_RUN picks while the other hosts wait, and each run ends in a
+    // pause that moves one of theirs.
+    begin
+      int unsigned group_before;
+      int unsigned pause_before;
+      short_fixed = 1'b1;
+      short_value = NUM_HOSTS'(1);
+      start_order_phase();
+      group_before = group_moves;
+      pause_before = pause_moves;
+      host0_push_percent = 60;
+      push_percent = 70;
+      drain("host 0 short of tags", 8000);
+      check_order = 1'b0;
+      host0_push_percent = 0;
+      $display("%s, host 0 short of tags: %0d group moves, %0d pause moves", build_name,
+               group_moves - group_before, pause_moves - pause_before);
+      check(group_moves - group_before > GROUP_MOVES_MIN, $sformatf(
+            "host 0 short of tags: %0d group moves", group_moves - group_before));
+      if (TRACKERS > 4) begin
+        check(pause_moves - pause_before > 50, $sformatf(
+              "host 0 short of tags: %0d pause moves", pause_moves - pause_before));
+      end
+    end
+    short_fixed = 1'b0;
+    short_flip_percent = 5;
 
     // one host alone, snoops between same-cycle responses
     pushing_host  = NUM_HOSTS - 1;
