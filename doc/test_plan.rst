@@ -162,6 +162,32 @@ Top-level tests
      - both
      - 173
      - the same with RD only at memory latency 150 (DR39)
+   * - fairness_heavy_hosts
+     - both
+     - 174
+     - the same with weights 8,1,8,8,1,1,1,1 (8,1 on the small build) at memory latency 100,
+       where the hosts of weight 8 are held by their ceilings beside hosts of weight 1. A host
+       held by its tags loses share for every cycle that its round trip grows under load, and
+       the hosts of weight 1 take what it loses, which is several times as large against their
+       own smaller shares. The run prints the mean round trip of each host alone and under load
+   * - fairness_heavy_hosts_reads
+     - both
+     - 175
+     - the same as fairness_heavy_hosts with RD only
+   * - fairness_heavy_hosts_long
+     - both
+     - 176
+     - the same as fairness_heavy_hosts at memory latency 150
+   * - fairness_heavy_hosts_long_reads
+     - both
+     - 177
+     - the same as fairness_heavy_hosts with RD only at memory latency 150
+   * - fairness_four_heavy_long_reads
+     - large
+     - 178
+     - the same with weights 8,8,8,8,1,1,1,1, RD only, at memory latency 150. The small build
+       would take two equal weights, a weaker case than the runs above, so the run is kept on
+       the large build only
    * - isolation_p99
      - large
      - 15
@@ -1698,6 +1724,23 @@ in the report, and the run must then be taken off the file.
    * - fairness_long_latency_reads
      - both
      - weighted shares with RD only at memory latency 150
+   * - fairness_heavy_hosts
+     - both
+     - weighted shares with hosts of weight 8 held by their ceilings
+   * - fairness_heavy_hosts_reads
+     - both
+     - weighted shares with hosts of weight 8 held by their ceilings, RD only
+   * - fairness_heavy_hosts_long
+     - both
+     - weighted shares with hosts of weight 8 held by their ceilings at memory latency 150
+   * - fairness_heavy_hosts_long_reads
+     - both
+     - weighted shares with hosts of weight 8 held by their ceilings, RD only at memory
+       latency 150
+   * - fairness_four_heavy_long_reads
+     - large
+     - weighted shares with four hosts of weight 8 held by their ceilings, RD only at memory
+       latency 150
    * - isolation_p99
      - large
      - p99 read latency with seven aggressors (DR8)

@@ -52,6 +52,11 @@ package edg_tests_pkg;
         "fairness_low_latency":     fairness(name, 20, 500, '{8, 4, 2, 2, 1, 1, 1, 1});
         "fairness_short_latency_mixed": fairness(name, 40, 500, '{8, 4, 2, 2, 1, 1, 1, 1});
         "fairness_long_latency_reads": fairness(name, 150, 1000, '{8, 4, 2, 2, 1, 1, 1, 1});
+        "fairness_heavy_hosts":     fairness(name, 100, 500, '{8, 1, 8, 8, 1, 1, 1, 1});
+        "fairness_heavy_hosts_reads": fairness(name, 100, 1000, '{8, 1, 8, 8, 1, 1, 1, 1});
+        "fairness_heavy_hosts_long": fairness(name, 150, 500, '{8, 1, 8, 8, 1, 1, 1, 1});
+        "fairness_heavy_hosts_long_reads": fairness(name, 150, 1000, '{8, 1, 8, 8, 1, 1, 1, 1});
+        "fairness_four_heavy_long_reads": fairness(name, 150, 1000, '{8, 8, 8, 8, 1, 1, 1, 1});
         "isolation_p99":            isolation_p99();
         "utilization_uniform":      utilization_uniform();
         default: begin
@@ -961,6 +966,7 @@ package edg_tests_pkg;
     task fairness(string name, int latency, int read_permille, int weights[8]);
       real alone[8];
       real ceiling[8];
+      real round_trip_alone[8];
       real served[8];
       real expected[8];
       real error[8];
@@ -1005,6 +1011,7 @@ package edg_tests_pkg;
           ceiling[h] = most / round_trip < 1.0 ? most / round_trip : 1.0;
           if (alone[h] < ceiling[h]) ceiling[h] = alone[h];
         end
+        round_trip_alone[h] = round_trip;
         $display("%s: host %0d alone served %0.4f round trip %0.1f ceiling %0.4f", name, h,
                  alone[h], round_trip, ceiling[h]);
       end
@@ -1039,6 +1046,16 @@ package edg_tests_pkg;
             "%s: host %0d weight %0d served %0.4f expected %0.4f ceiling %0.4f error %s%0.2f%%",
             name, h, weights[h], served[h], expected[h], ceiling[h], error[h] < 0.0 ? "" : "+",
             error[h]);
+      end
+
+      // round trips under load
+      for (int h = 0; h < env.hosts; h++) begin
+        real round_trip;
+        round_trip = 0.0;
+        if (env.agent[h].served_lines > 0)
+          round_trip = real'(env.agent[h].round_trip_sum) / real'(env.agent[h].served_lines);
+        $display("%s: host %0d round trip %0.1f shared, %0.1f alone", name, h, round_trip,
+                 round_trip_alone[h]);
       end
       $display("%s: %0.4f lines per cycle served, level %0.4f per unit of weight", name, total,
                level);
