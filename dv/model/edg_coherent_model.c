@@ -129,8 +129,13 @@ int64_t edg_model_poison_writes(int channel) { return (int64_t)poison_writes[cha
  * outcome table is accepted.
  */
 #define DERIVE_PORT_TO_COMMIT 6
-#define DERIVE_STATES_MOST (1 << 20)
 #define DERIVE_LINES (1u << 10)
+
+/* The table of seen states is kept at most half full, so it has twice as many slots as states. */
+#define DERIVE_STATES_MOST (1 << 22)
+#define DERIVE_SLOTS (2 * DERIVE_STATES_MOST)
+
+typedef enum { DERIVE_NONE, DERIVE_FOUND, DERIVE_GAVE_UP } derive_result_t;
 
 typedef struct {
   int host;
@@ -160,6 +165,7 @@ typedef struct derive_line {
 
 static int deriving;
 static int derive_checked;
+static int derive_states;
 static derive_line_t *derive_lines[DERIVE_LINES];
 static derive_line_t *derive_tag_line[EDG_MAX_HOSTS][256];
 static int derive_tag_commit[EDG_MAX_HOSTS][256];
@@ -408,10 +414,10 @@ typedef struct {
   int order[EDG_MAX_HOSTS];
 } derive_state_t;
 
+/* a key of 0 marks a free slot */
 typedef struct {
   uint64_t key;
   int64_t last;
-  int used;
 } derive_seen_t;
 
 static uint64_t derive_key(const derive_state_t *state, int hosts)
@@ -423,18 +429,17 @@ static uint64_t derive_key(const derive_state_t *state, int hosts)
   }
   key = (key ^ (uint64_t)state->holders) * 0x100000001B3ull;
   key = (key ^ (uint64_t)(state->owner + 1)) * 0x100000001B3ull;
-  return key;
+  return key ? key : 1;
 }
 
 /* a state seen before with an earlier or equal commit cycle can lead nowhere new */
 static int derive_visit(derive_seen_t *seen, const derive_state_t *state, int hosts, int *used)
 {
   uint64_t key = derive_key(state, hosts);
-  uint32_t at = (uint32_t)(key >> 40) & (DERIVE_STATES_MOST - 1);
+  uint32_t at = (uint32_t)(key >> 40) & (DERIVE_SLOTS - 1);
   for (;;) {
-    if (!seen[at].used) {
-      if (*used >= DERIVE_STATES_MOST / 2) return -1;
-      seen[at].used = 1;
+    if (!seen[at].key) {
+      if (*used >= DERIVE_STATES_MOST) return -1;
       seen[at].key = key;
       seen[at].last = state->last;
       (*used)++;
@@ -445,7 +450,7 @@ static int derive_visit(derive_seen_t *seen, const derive_state_t *state, int ho
       seen[at].last = state->last;
       return 1;
     }
-    at = (at + 1) & (DERIVE_STATES_MOST - 1);
+    at = (at + 1) & (DERIVE_SLOTS - 1);
   }
 }
 
@@ -518,9 +523,9 @@ static void derive_event_text(const derive_line_t *line, int host, int at, char 
              (long long)event->cycle);
 }
 
-/* a depth-first search over the orders that the ports allow; 1 when one explains every event */
-static int derive_line_check(derive_line_t *line, derive_seen_t *seen, int64_t cycle, int *holders_out,
-                             int *owner_out)
+/* a depth-first search over the orders that the ports allow, until one explains every event */
+static derive_result_t derive_line_check(derive_line_t *line, derive_seen_t *seen, int64_t cycle,
+                                         int *holders_out, int *owner_out)
 {
   int hosts = model_hosts();
   int counts[EDG_MAX_HOSTS] = {0};
@@ -541,7 +546,7 @@ static int derive_line_check(derive_line_t *line, derive_seen_t *seen, int64_t c
   }
   derive_state_t *stack = (derive_state_t *)calloc((size_t)line->commit_count + 1, sizeof(derive_state_t));
   if (!stack) exit(1);
-  memset(seen, 0, sizeof(derive_seen_t) * DERIVE_STATES_MOST);
+  memset(seen, 0, sizeof(derive_seen_t) * DERIVE_SLOTS);
   int used = 0;
   int depth = 0;
   int deepest = 0;
@@ -607,30 +612,36 @@ static int derive_line_check(derive_line_t *line, derive_seen_t *seen, int64_t c
         printf("  host %d: next commit %s, next at its port %s\n", h, commit_text, seen_text);
     }
   }
+  if (used > derive_states) derive_states = used;
   for (int h = 0; h < hosts; h++) free(commits_of[h]);
   free(stack);
-  return found;
+  return found ? DERIVE_FOUND : overflow ? DERIVE_GAVE_UP : DERIVE_NONE;
 }
 
 /*
  * Every line's commits against the ports, once every host is idle. The state that the order found leaves is
  * written into the model's filter for the comparison with the host caches. Returns the lines checked, or minus the
- * lines that failed.
+ * lines that no order explains. Lines whose search ran out of states are neither, and are counted in gave_up.
  */
-int edg_model_coherent_derive_check(int64_t cycle)
+int edg_model_coherent_derive_check(int64_t cycle, int *gave_up)
 {
-  derive_seen_t *seen = (derive_seen_t *)malloc(sizeof(derive_seen_t) * DERIVE_STATES_MOST);
-  if (!seen) exit(1);
+  derive_seen_t *seen = (derive_seen_t *)malloc(sizeof(derive_seen_t) * DERIVE_SLOTS);
+  if (!seen) {
+    fprintf(stderr, "edg_coherent_model: out of memory\n");
+    exit(1);
+  }
   int checked = 0, failed = 0;
+  *gave_up = 0;
   derive_checked = 1;
+  derive_states = 0;
   for (uint32_t b = 0; b < DERIVE_LINES; b++)
     for (derive_line_t *line = derive_lines[b]; line; line = line->next) {
       int holders = 0, owner = -1;
       checked++;
-      if (!derive_line_check(line, seen, cycle, &holders, &owner)) {
-        failed++;
-        continue;
-      }
+      derive_result_t result = derive_line_check(line, seen, cycle, &holders, &owner);
+      if (result == DERIVE_GAVE_UP) (*gave_up)++;
+      if (result == DERIVE_NONE) failed++;
+      if (result != DERIVE_FOUND) continue;
       coherent_line_t *state = line_find(line->pool, 1);
       state->holders = holders;
       state->owner = owner;
@@ -638,6 +649,9 @@ int edg_model_coherent_derive_check(int64_t cycle)
   free(seen);
   return failed ? -failed : checked;
 }
+
+/* the most states that the search of one line took, for the test's report */
+int edg_model_coherent_derive_states(void) { return derive_states; }
 
 /* the longest list of one line, for the test's report */
 int edg_model_coherent_derive_most(void)
@@ -664,6 +678,7 @@ static void derive_reset(void)
   }
   memset(derive_tag_line, 0, sizeof(derive_tag_line));
   derive_checked = 0;
+  derive_states = 0;
 }
 
 /*

@@ -30,7 +30,11 @@ package edg_coherent_tests_pkg;
   import "DPI-C" function longint edg_model_poison_writes(input int channel);
   import "DPI-C" function void edg_model_coherent_hold(input int on);
   import "DPI-C" function void edg_model_coherent_derive(input int on);
-  import "DPI-C" function int edg_model_coherent_derive_check(input longint cycle);
+  import "DPI-C" function int edg_model_coherent_derive_check(
+    input longint cycle,
+    output int gave_up
+  );
+  import "DPI-C" function int edg_model_coherent_derive_states();
   import "DPI-C" function int edg_model_coherent_derive_most();
   import "DPI-C" function int edg_model_coherent_release(
     input int first_host,
@@ -1063,6 +1067,7 @@ package edg_coherent_tests_pkg;
     task random_mix();
       string what;
       int    lines;
+      int    gave_up;
       coherent_bring_up(1'b0, 1'b1);
       edg_model_coherent_derive(1);
       what = "coherent_random";
@@ -1095,14 +1100,17 @@ package edg_coherent_tests_pkg;
 
       env.drain();
       env.cycles(400);
-      lines = edg_model_coherent_derive_check(cycle_now);
+      lines = edg_model_coherent_derive_check(cycle_now, gave_up);
       if (lines < 0) tb_error($sformatf("%s: no commit order explains the ports on %0d lines", what, -lines));
-      else if (lines == 0 || lines > touched_lines.size())
+      if (gave_up > 0)
+        tb_error($sformatf("%s: the commit order search on %0d lines gave up after %0d states, not judged", what,
+                           gave_up, edg_model_coherent_derive_states()));
+      if (lines == 0 || lines > touched_lines.size())
         tb_error($sformatf("%s: the commit order was derived for %0d lines, the hosts used %0d", what, lines,
                            touched_lines.size()));
-      else derived = 1'b1;
-      $display("%s: commit order derived on %0d lines, at most %0d commits on one line", what, lines,
-               edg_model_coherent_derive_most());
+      else if (lines > 0 && gave_up == 0) derived = 1'b1;
+      $display("%s: commit order derived on %0d lines, at most %0d commits and %0d search states on one line",
+               what, lines, edg_model_coherent_derive_most(), edg_model_coherent_derive_states());
 
       // no set holds more lines than it has ways, so no victim is made
       for (int c = 0; c < env.channels; c++) begin
