@@ -438,12 +438,12 @@ Share account
 
 The QoS unit keeps the share account of the hosts for the whole pool, and each channel keeps one for its log requester. An account holds two signed levels per requester, a plain level A[r] and an open level B[r], which reset to 0. W[r] is the weight of the requester (WEIGHT, or LOG_WEIGHT). A requester is satisfied while A[r] > 0, and owed while it is satisfied or B[r] > 0.
 
-The hosts' account takes the second-class host grants of every channel. Let n[h] be the number of grants of host h picked in cycle t on all channels together, G the sum of n[h] over the hosts, and G_open the same sum over the hosts that are not satisfied. S is the sum of W over the hosts and S_open the same sum over the hosts that are not satisfied, both as of cycle t. The grants are entered at the end of cycle t+1, the rises take the weights of cycle t+1, and the test whether a host is satisfied takes the levels before the entry:
+The hosts' account takes the second-class host grants of every channel. Let n[h] be the number of grants of host h picked in cycle t on all channels together, G the sum of n[h] over the hosts, and G_open the same sum over the hosts that are not satisfied in cycle t+1. S is the sum of W over the hosts and S_open the same sum over the hosts that are not satisfied, both as of cycle t. The grants are entered at the end of cycle t+2, and the rises take the weights of cycle t+1:
 
 * A[h] rises by W[h] x G and falls by S x n[h].
-* If h is not satisfied, B[h] rises by W[h] x G_open and falls by S_open x n[h].
+* If h is not satisfied in cycle t+1, B[h] rises by W[h] x G_open and falls by S_open x n[h].
 
-Both levels are held within -M and M in every cycle, where M is 4 x NUM_CHANNELS times the S formed in cycle t-1, and B[h] is set to 0 at the end of every cycle that starts with the host satisfied. Grants of the log requester and the eviction requester do not enter. The flags of the levels after the entry are used by the picks of cycle t+2 on every channel.
+Both levels are held within -M and M in every cycle, where M is 5 x NUM_CHANNELS x S, and B[h] is set to 0 at the end of every cycle that starts with the host satisfied. Grants of the log requester and the eviction requester do not enter. The flags of the levels after the entry are used by the picks of cycle t+3 on every channel.
 
 The log requester's account of channel c takes the second-class grants of c, its own and those of the hosts. A grant of requester g picked in cycle t is entered at the end of cycle t+1. Here S is the sum of the hosts' weights and LOG_WEIGHT if the log requester had a request, and S_open the same sum over the requesters that were not satisfied (a host by the flag of the hosts' account), all as of cycle t:
 
@@ -452,7 +452,7 @@ The log requester's account of channel c takes the second-class grants of c, its
 
 Both levels are held within -M and M, where M is four times the S formed in cycle t-1, and B[log] is set to 0 at the end of every cycle that starts with the log requester satisfied.
 
-A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). The hosts' account covers the pool because a host's credits are paced by its fullest channel queue (see Credits). Its other queues then run empty at times, and the grants that it misses there are made up on the channels where it has heads, since it is owed on every channel. With random addresses the grants of a host still split evenly over the channels. The limit of the hosts' levels is four weight sums per channel because up to NUM_CHANNELS grants of a host enter in one cycle and the flags are used two cycles after the pick, and a lower limit would forgive a host the grants it takes meanwhile. The log requester serves one channel, so its account is that channel's, and its limit of four weight sums covers the owed grants that it takes before its own flag shows the first of them. A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the accounts within two cycles.
+A level rises while its requester gets less than its weight's fraction of the second-class grants. The plain level measures that fraction against every requester, so a requester that is satisfied takes less than its weight would give it, because it is idle or held by its own ceiling, and it is served whenever it asks. The open level counts only the grants to requesters that are not satisfied, against their weights, so the bandwidth that satisfied requesters leave is shared among the others by weight (see Weighted share). The hosts' account covers the pool because a host's credits are paced by its fullest channel queue (see Credits). Its other queues then run empty at times, and the grants that it misses there are made up on the channels where it has heads, since it is owed on every channel. With random addresses the grants of a host still split evenly over the channels. The limit of the hosts' levels is five weight sums per channel because up to NUM_CHANNELS grants of a host enter in one cycle and the flags are used three cycles after the pick, and a lower limit would forgive a host the grants it takes meanwhile. The log requester serves one channel, so its account is that channel's, and its limit of four weight sums covers the owed grants that it takes before its own flag shows the first of them. A requester of weight 0 is owed only by a level built under an earlier weight, which its own grants bring down. The plain level of an idle requester rises to M, so it starts owed when it asks again. A weight change takes effect in the accounts within two cycles.
 
 Trackers
 --------

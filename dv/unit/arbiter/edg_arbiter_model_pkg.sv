@@ -139,12 +139,15 @@ package edg_arbiter_model_pkg;
 
     // share account: the hosts' plain and open levels as the pool keeps them for this one
     // channel, the log requester's as the channel keeps them, the weight sums and limits as
-    // registered, the owed round and the second-class grant of the last cycle, which the levels
-    // take now
+    // registered, the owed round and the second-class grant of the last cycle, which the log
+    // requester's levels take now and the pool counts now for its entry in the next cycle
     int plain_level[MAX_REQUESTERS];
     int open_level[MAX_REQUESTERS];
+    int plain_change[MAX_REQUESTERS];
+    int open_change[MAX_REQUESTERS];
+    bit counted_open[MAX_REQUESTERS];
+    int counted_total;
     int host_total_previous;
-    int host_total_earlier;
     int host_open_previous;
     int channel_total_previous;
     int channel_open_previous;
@@ -207,11 +210,14 @@ package edg_arbiter_model_pkg;
       turn_holder = NONE;
       turn_start = 0;
       foreach (plain_level[r]) begin
-        plain_level[r] = 0;
-        open_level[r]  = 0;
+        plain_level[r]  = 0;
+        open_level[r]   = 0;
+        plain_change[r] = 0;
+        open_change[r]  = 0;
+        counted_open[r] = 0;
       end
+      counted_total = 0;
       host_total_previous = 0;
-      host_total_earlier = 0;
       host_open_previous = 0;
       channel_total_previous = 0;
       channel_open_previous = 0;
@@ -450,16 +456,17 @@ package edg_arbiter_model_pkg;
       cycle++;
     endfunction
 
-    // The levels take the second-class grant of the last cycle. The hosts' levels count host
-    // grants only, against the hosts' weights, and are held within four weight sums per channel.
-    // The log requester's count every second-class grant of the channel, against sums that hold
-    // its weight while it asks, and are held within two such sums.
+    // The hosts' levels take the changes counted in the last cycle, held within five of the
+    // weight sums they were counted with per channel. The grant of the last cycle is counted now,
+    // with this cycle's weights and flags and the sums of the last cycle. The log requester's
+    // levels take the second-class grant of the last cycle, every one of the channel, against
+    // sums that hold its weight while it asks, and are held within four such sums.
     function void account(const ref cycle_t in);
       int host_grants = (accounted != NONE && accounted < hosts) ? 1 : 0;
       int open_host_grants = (host_grants != 0 && !satisfied(accounted)) ? 1 : 0;
       bit channel_grant = accounted != NONE;
       bit open_channel_grant = channel_grant && !satisfied(accounted);
-      int host_limit = 4 * ACCOUNT_CHANNELS * host_total_earlier;
+      int host_limit = 5 * ACCOUNT_CHANNELS * counted_total;
       int host_total = 0;
       int host_open = 0;
       int channel_total;
@@ -476,18 +483,24 @@ package edg_arbiter_model_pkg;
       channel_open = host_open + ((in.log_request && !satisfied(log_id)) ? log_weight : 0);
 
       for (int h = 0; h < hosts; h++) begin
-        int own = (accounted == h) ? 1 : 0;
-        plain_next[h] = clamp(plain_level[h] + int'(in.weight[h]) * host_grants -
-                              host_total_previous * own, host_limit);
-        open_next[h] = satisfied(h) ? 0 :
-            clamp(open_level[h] + int'(in.weight[h]) * open_host_grants -
-                  host_open_previous * own, host_limit);
+        plain_next[h] = clamp(plain_level[h] + plain_change[h], host_limit);
+        if (satisfied(h)) open_next[h] = 0;
+        else if (counted_open[h]) open_next[h] = clamp(open_level[h] + open_change[h], host_limit);
+        else open_next[h] = open_level[h];
       end
       plain_next[log_id] = clamp(plain_level[log_id] + (channel_grant ? log_weight : 0) -
                                  (accounted == log_id ? channel_total_previous : 0), log_limit);
       open_next[log_id] = satisfied(log_id) ? 0 :
           clamp(open_level[log_id] + (open_channel_grant ? log_weight : 0) -
                 (accounted == log_id ? channel_open_previous : 0), log_limit);
+
+      for (int h = 0; h < hosts; h++) begin
+        int own = (accounted == h) ? 1 : 0;
+        plain_change[h] = int'(in.weight[h]) * host_grants - host_total_previous * own;
+        open_change[h]  = int'(in.weight[h]) * open_host_grants - host_open_previous * own;
+        counted_open[h] = !satisfied(h);
+      end
+      counted_total = host_total_previous;
 
       for (int r = 0; r < second_requesters; r++) begin
         plain_level[r] = plain_next[r];
@@ -496,7 +509,6 @@ package edg_arbiter_model_pkg;
       log_limit = 4 * channel_total_previous;
       channel_total_previous = channel_total;
       channel_open_previous = channel_open;
-      host_total_earlier = host_total_previous;
       host_total_previous = host_total;
       host_open_previous = host_open;
     endfunction

@@ -19,7 +19,7 @@ module tb_qos_build
   localparam int unsigned RUN_CYCLES = 60000;
   localparam int SECOND_CLASS_CYCLES = 5000;
   localparam int MISMATCH_REPORTS = 20;
-  localparam int LIMIT_SCALE = 4;
+  localparam int LIMIT_SCALE = 5;
 
   logic rst_n = 1'b1;
 
@@ -68,12 +68,16 @@ module tb_qos_build
   bucket_t min_bucket[NUM_CHANNELS][NUM_HOSTS];
   load_class_e class_model[NUM_HOSTS];
 
-  // share account: levels, the sums of the last two cycles and the flags the levels give
+  // share account: levels, the changes counted at the last edge and the sum they were
+  // counted with, and the sums of the last cycle
   int plain_level[NUM_HOSTS];
   int open_level[NUM_HOSTS];
+  int plain_change[NUM_HOSTS];
+  int open_change[NUM_HOSTS];
+  logic counted_open[NUM_HOSTS];
+  int counted_weight_sum;
   int weight_sum;
   int open_weight_sum;
-  int older_weight_sum;
 
   int account_mismatches;
   int satisfied_seen[NUM_HOSTS];
@@ -132,8 +136,9 @@ module tb_qos_build
     return grant.valid && !grant.first_class && (int'(grant.requester) == host);
   endfunction
 
-  // Enter this cycle's second-class host grants. The sums come from the previous cycle and the
-  // limit from the one before, while the rises take this cycle's weights.
+  // Enter the changes counted at the last edge, held within the limit of the weight sum they
+  // were counted with. Then count this cycle's second-class host grants with the sums of the
+  // last cycle, this cycle's weights and the flags before the entry.
   task automatic account_edge();
     int   count[NUM_HOSTS];
     logic was_satisfied[NUM_HOSTS];
@@ -143,10 +148,28 @@ module tb_qos_build
     int   next_sum;
     int   next_open_sum;
 
+    limit = LIMIT_SCALE * int'(NUM_CHANNELS) * counted_weight_sum;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      int plain;
+      int open;
+      was_satisfied[h] = plain_level[h] > 0;
+      plain = plain_level[h] + plain_change[h];
+      if ((limit > 0) && (plain > limit)) plain_top_cuts[h]++;
+      if ((limit > 0) && (plain < -limit)) plain_bottom_cuts[h]++;
+      plain_level[h] = clamp_level(plain, limit);
+      if (was_satisfied[h]) begin
+        open_level[h] = 0;
+      end else if (counted_open[h]) begin
+        open = open_level[h] + open_change[h];
+        if ((limit > 0) && (open > limit)) open_top_cuts++;
+        if ((limit > 0) && (open < -limit)) open_bottom_cuts++;
+        open_level[h] = clamp_level(open, limit);
+      end
+    end
+
     granted      = 0;
     granted_open = 0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      was_satisfied[h] = plain_level[h] > 0;
       count[h] = 0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (second_class_of(grants[c], h)) count[h]++;
@@ -154,33 +177,21 @@ module tb_qos_build
       granted += count[h];
       if (!was_satisfied[h]) granted_open += count[h];
     end
-    limit = LIMIT_SCALE * int'(NUM_CHANNELS) * older_weight_sum;
 
     next_sum      = 0;
     next_open_sum = 0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       int weight;
-      int plain;
-      int open;
-      weight = int'(host_config[h].weight);
-      plain  = plain_level[h] + weight * granted - weight_sum * count[h];
-      if ((limit > 0) && (plain > limit)) plain_top_cuts[h]++;
-      if ((limit > 0) && (plain < -limit)) plain_bottom_cuts[h]++;
-      plain_level[h] = clamp_level(plain, limit);
-      if (was_satisfied[h]) begin
-        open_level[h] = 0;
-      end else begin
-        open = open_level[h] + weight * granted_open - open_weight_sum * count[h];
-        if ((limit > 0) && (open > limit)) open_top_cuts++;
-        if ((limit > 0) && (open < -limit)) open_bottom_cuts++;
-        open_level[h] = clamp_level(open, limit);
-        next_open_sum += weight;
-      end
+      weight          = int'(host_config[h].weight);
+      plain_change[h] = weight * granted - weight_sum * count[h];
+      open_change[h]  = weight * granted_open - open_weight_sum * count[h];
+      counted_open[h] = !was_satisfied[h];
       next_sum += weight;
+      if (!was_satisfied[h]) next_open_sum += weight;
     end
-    older_weight_sum = weight_sum;
-    weight_sum       = next_sum;
-    open_weight_sum  = next_open_sum;
+    counted_weight_sum = weight_sum;
+    weight_sum         = next_sum;
+    open_weight_sum    = next_open_sum;
   endtask
 
   task automatic account_compare();
@@ -209,12 +220,15 @@ module tb_qos_build
 
   task automatic reset_model();
     for (int h = 0; h < NUM_HOSTS; h++) begin
-      plain_level[h] = 0;
-      open_level[h]  = 0;
+      plain_level[h]  = 0;
+      open_level[h]   = 0;
+      plain_change[h] = 0;
+      open_change[h]  = 0;
+      counted_open[h] = 1'b0;
     end
-    weight_sum       = 0;
-    open_weight_sum  = 0;
-    older_weight_sum = 0;
+    counted_weight_sum = 0;
+    weight_sum         = 0;
+    open_weight_sum    = 0;
     for (int h = 0; h < NUM_HOSTS; h++) begin
       max_bucket[h] = '{
           level: 0,
