@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), a third time for capture and replay before those units were built (DR17 to DR21), a fourth time for failed log beats and the log reserve once capture and replay were built (DR22 to DR25), a fifth time for the plan of coherent sharing (DR27 to DR32), a sixth time for the specification of coherent sharing before its RTL was written (DR33 to DR38), and a seventh time for the weighted shares, from the fairness runs of the large build (DR39 and DR40). The last two rounds were made by reading the plan and the specification only. Every case below held for the plan or the specification, and it was fixed as stated, except DR22, whose proposed change was dropped.
+The architecture plan was checked against concrete failing cases before design work began (DR1 to DR10), again once the design was settled (DR11 to DR16), a third time for capture and replay before those units were built (DR17 to DR21), a fourth time for failed log beats and the log reserve once capture and replay were built (DR22 to DR25), a fifth time for the plan of coherent sharing (DR27 to DR32), a sixth time for the specification of coherent sharing before its RTL was written (DR33 to DR38), and a seventh time for the weighted shares, from the fairness runs of the large build (DR39 to DR42). The last two rounds were made by reading the plan and the specification only. Every case below held for the plan or the specification, and it was fixed as stated, except DR22, whose proposed change was dropped.
 
 .. list-table::
    :header-rows: 1
@@ -280,7 +280,21 @@ The architecture plan was checked against concrete failing cases before design w
    * - DR40
      - With the reset values the host reserves hold half of the tracker entries and leave 47 shared on a channel of the large build. With weights 8,4,2,2,1,1,1,1 and a memory latency of 100, the hosts of weights 8 and 4 need about 29 entries each, are refused entries whenever the shared pool runs out, and the hosts of weight 1, inside their reserves, take the grants, up to 8% above their share.
      - requirement missed
-     - The host reserves and EVICT_RESERVE take half of the entries at reset between them, so that the reset reserve is (TRACKERS / 2 - EVICT_RESERVE) / NUM_HOSTS, which leaves 63 entries shared on the large build as before coherent sharing. A quarter of the entries in the host reserves left 95 shared but let a host that hammers one line take most of them on the small build, where the other host's p99 read latency then grew by up to 67 cycles against the 64 of trace_hot_line.
+     - The reset reserve is 1, so that no entry is held back at reset for a host that does not use it (see DR41).
      - * fairness_unequal_weights and fairness_read_only on the large build
        * trace_hot_line on the small build
        * reset values in the registers testbench and in check_reset_values of every top-level run
+   * - DR41
+     - Eight hosts of weights 8,8,8,1,1,1,1,1 send to random lines with a memory latency of 150 and every register but WEIGHT at its reset value. Reset reserves of 10 hold 80 entries of a channel of the large build and leave 63 shared, while the hosts of weight 8, held by their 128 tags, need about 94 entries per channel. They are refused entries whenever the shared pool runs out, and the hosts of weight 1 take the grants from their reserves. INFLIGHT_LIMIT at 112 also caps a channel at about 0.7 lines per cycle, so the heads of the weight-8 hosts wait for room and their round trips grow. The hosts of weight 1 are served up to 33% above their share.
+     - requirement missed
+     - The reset reserve is 1 and the reset value of INFLIGHT_LIMIT is TRACKERS. Four hosts of weight 8 at a latency of 150 still need more entries than the 143 that LOG_RESERVE and EVICT_RESERVE leave to the hosts, which is listed as a known failure.
+     - * fairness_heavy_hosts_long and fairness_heavy_hosts_long_reads on both builds
+       * fairness_four_heavy_long_reads on the large build, a known failure
+       * reset values in the registers testbench and in check_reset_values of every top-level run
+   * - DR42
+     - The same hosts with a memory latency of 100. Alone, a host of weight 8 has a round trip of 120 cycles, so its ceiling is its port rate. The move stage of a channel moves one response per cycle and runs nearly full while the channels are saturated, so every response waits there about 6 cycles, oldest first. The round trip of the weight-8 hosts grows to about 129 cycles, their 128 tags then hold them to 0.988 lines per cycle, and the hosts of weight 1 take the rest, 4% above their share.
+     - requirement missed
+     - Hosts with at least 112 requests outstanding are picked first in the move stage, with a pause after 8 such picks in a row while another host waits, so that the wait of the other hosts stays bounded. Their rates are set by the arbiter and do not depend on that wait.
+     - * fairness_heavy_hosts and fairness_heavy_hosts_reads on both builds
+       * dv/unit/tracker ready testbench, the move order with flags at random and with one host held short of tags
+       * the ready unit's checker, the first group and the pause bound
