@@ -82,20 +82,20 @@ module edg_ingress_bank
   );
 
   // Owner slots have a write port of their own, because an answer's data arrives at I1 while a
-  // request of the same host may be writing its data slot at I4.
+  // request of the same host may be writing its data slot at I4. The two slots are flops, read in
+  // the cycle after the request through the registered slot number, because the slot bit of the
+  // request also drives the data slots' address and arrives too late for a select over the line.
+  // No slot is written in the cycle of its read, so the later read returns the same line.
   if (COHERENT) begin : g_owner
-    edg_ram_1r1w #(
-        .WIDTH($bits(wdata_t)),
-        .DEPTH(OWNER_SLOTS)
-    ) u_owner_ram (
-        .clk            (clk),
-        .write_i        (owner_write_i),
-        .write_address_i(OWNER_SLOT_W'(owner_write_slot_i)),
-        .write_data_i   (owner_write_data_i),
-        .read_i         (owner_read),
-        .read_address_i (OWNER_SLOT_W'(read_slot_i[0])),
-        .read_data_o    (owner_read_data)
-    );
+    wdata_t owner_line_q[OWNER_SLOTS];
+    logic [OWNER_SLOT_W-1:0] owner_slot_q;
+
+    always_ff @(posedge clk) begin
+      if (owner_write_i) owner_line_q[OWNER_SLOT_W'(owner_write_slot_i)] <= owner_write_data_i;
+      if (owner_read) owner_slot_q <= OWNER_SLOT_W'(read_slot_i[0]);
+    end
+
+    assign owner_read_data = owner_line_q[owner_slot_q];
   end else begin : g_no_owner
     logic unused_owner_write;
 

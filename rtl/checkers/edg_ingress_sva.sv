@@ -364,6 +364,10 @@ module edg_ingress_sva
     a_owner_write_answer :
     assert property (owner_write[c] |-> answer_pass_i1 && answer_data_i1 &&
         snoop_fields_i1.owner_slot_valid);
+    // an owner slot is read from its flops a cycle after the request, which needs this
+    a_owner_read_apart :
+    assert property (owner_write[c] && bank_owner_read[c] |->
+        snoop_fields_i1.owner_slot != tracker_ingress_wdata_read_i[c].slot[0]);
     a_slot_in_header :
     assert property (bank_write[c] |-> queue_header[c].slot == bank_slot[c]);
   end
