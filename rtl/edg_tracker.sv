@@ -32,11 +32,11 @@ module edg_tracker
     output epoch_done_t [COMPLETE_PORTS-1:0] tracker_extent_done_o,
 
     // snoop plans, answers and fatal hosts
-    input  filter_plan_t                   filter_tracker_plan_i,
+    input  filter_plan_t                    filter_tracker_plan_i,
     input  answer_t         [NUM_HOSTS-1:0] ingress_tracker_answer_i,
     input  logic            [NUM_HOSTS-1:0] ingress_tracker_fatal_i,
-    output complete_t                      tracker_filter_evicted_o,
-    output coherent_event_t                tracker_regs_coherent_o,
+    output complete_t                       tracker_filter_evicted_o,
+    output coherent_event_t                 tracker_regs_coherent_o,
 
     // write data from the host banks
     output wdata_read_t                 tracker_ingress_wdata_read_o,
@@ -193,7 +193,7 @@ module edg_tracker
   logic [ENTRY_W-1:0] buffer_read_address;
 
   if (COHERENT) begin : g_snoop
-    logic [EXTENT_INDEX_W-1:0] move_host_index;
+    logic [ EXTENT_INDEX_W-1:0] move_host_index;
     logic [EXTENT_OFFSET_W-1:0] move_line_offset;
 
     edg_tracker_snoop #(
@@ -202,38 +202,38 @@ module edg_tracker
         .NUM_CHANNELS(NUM_CHANNELS),
         .CHANNEL     (CHANNEL)
     ) u_snoop (
-        .clk                         (clk),
-        .rst_n                       (rst_n),
-        .arbiter_tracker_grant_i     (arbiter_tracker_grant_i),
-        .filter_tracker_plan_i       (filter_tracker_plan_i),
-        .hazard_tracker_release_i    (hazard_tracker_release_i),
-        .ingress_tracker_answer_i    (ingress_tracker_answer_i),
-        .ingress_tracker_fatal_i     (ingress_tracker_fatal_i),
-        .sequencer_ready_snoop_o     (ready_snoop),
-        .ready_sequencer_snoop_room_i(snoop_room),
-        .hazard_tracker_issue_i      (hazard_tracker_issue_i),
-        .tracker_hazard_issue_ready_o(tracker_hazard_issue_ready_o),
-        .sequencer_issue_command_o   (command),
-        .sequencer_issue_kind_o      (command_kind),
-        .sequencer_issue_owner_o     (command_owner),
-        .sequencer_issue_slot_o      (command_slot),
-        .issue_sequencer_ready_i     (issue_ready),
-        .ready_sequencer_pick_i      (buffer_read),
-        .ready_sequencer_pick_entry_i(buffer_read_address),
-        .sequencer_slot_read_o       (slot_read),
-        .sequencer_ready_quiet_o     (ready_quiet),
-        .sequencer_complete_quiet_o  (quiet),
-        .sequencer_complete_done_o   (quiet_done),
-        .complete_sequencer_index_i  (complete_index[COMPLETE_B]),
-        .sequencer_complete_kind_o   (complete_kind),
-        .complete_sequencer_prelim_i (prelim),
-        .complete_sequencer_failed_i (prelim_failed),
-        .complete_sequencer_evicted_i(evicted),
+        .clk                          (clk),
+        .rst_n                        (rst_n),
+        .arbiter_tracker_grant_i      (arbiter_tracker_grant_i),
+        .filter_tracker_plan_i        (filter_tracker_plan_i),
+        .hazard_tracker_release_i     (hazard_tracker_release_i),
+        .ingress_tracker_answer_i     (ingress_tracker_answer_i),
+        .ingress_tracker_fatal_i      (ingress_tracker_fatal_i),
+        .sequencer_ready_snoop_o      (ready_snoop),
+        .ready_sequencer_snoop_room_i (snoop_room),
+        .hazard_tracker_issue_i       (hazard_tracker_issue_i),
+        .tracker_hazard_issue_ready_o (tracker_hazard_issue_ready_o),
+        .sequencer_issue_command_o    (command),
+        .sequencer_issue_kind_o       (command_kind),
+        .sequencer_issue_owner_o      (command_owner),
+        .sequencer_issue_slot_o       (command_slot),
+        .issue_sequencer_ready_i      (issue_ready),
+        .ready_sequencer_pick_i       (move_free),
+        .ready_sequencer_pick_entry_i (move_index),
+        .sequencer_slot_read_o        (slot_read),
+        .sequencer_ready_quiet_o      (ready_quiet),
+        .sequencer_complete_quiet_o   (quiet),
+        .sequencer_complete_done_o    (quiet_done),
+        .complete_sequencer_index_i   (complete_index[COMPLETE_B]),
+        .sequencer_complete_kind_o    (complete_kind),
+        .complete_sequencer_prelim_i  (prelim),
+        .complete_sequencer_failed_i  (prelim_failed),
+        .complete_sequencer_evicted_i (evicted),
         .complete_sequencer_evicting_i(evicting),
-        .move_sequencer_index_i      (move_index),
-        .sequencer_move_host_index_o (move_host_index),
-        .sequencer_move_offset_o     (move_line_offset),
-        .tracker_regs_coherent_o     (tracker_regs_coherent_o)
+        .move_sequencer_index_i       (move_index),
+        .sequencer_move_host_index_o  (move_host_index),
+        .sequencer_move_offset_o      (move_line_offset),
+        .tracker_regs_coherent_o      (tracker_regs_coherent_o)
     );
 
     assign move_line = {move_host_index, move_line_offset};
@@ -265,14 +265,26 @@ module edg_tracker
     // verilator lint_on UNUSEDSIGNAL
   end
 
-  // the data slot of a WB that wrote nothing is read, and so freed, as its CMP moves
+  // The data slot of a WB that wrote nothing is read, and so freed, in the cycle after its CMP
+  // has left the ready list, as the CMP goes to staging. Its host and slot are registered from
+  // the move, which keeps the entry lookup away from the write-data banks' read port.
+  logic [  HOST_ID_W-1:0] slot_read_host_q;
+  logic [DATA_SLOT_W-1:0] slot_read_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (move_free) begin
+      slot_read_host_q <= move_host;
+      slot_read_slot_q <= move_slot;
+    end
+  end
+
   always_comb begin
     tracker_ingress_wdata_read_o = issue_wdata_read;
     if (slot_read) begin
       tracker_ingress_wdata_read_o = '0;
       tracker_ingress_wdata_read_o.valid = 1'b1;
-      tracker_ingress_wdata_read_o.host = move_host;
-      tracker_ingress_wdata_read_o.slot = move_slot;
+      tracker_ingress_wdata_read_o.host = slot_read_host_q;
+      tracker_ingress_wdata_read_o.slot = slot_read_slot_q;
     end
   end
 
@@ -408,28 +420,28 @@ module edg_tracker
       .NUM_HOSTS(NUM_HOSTS),
       .TRACKERS (TRACKERS)
   ) u_ready (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .complete_ready_push_i    (ready_push),
-      .complete_ready_entry_i   (ready_entry),
-      .complete_ready_host_i    (ready_host),
-      .sequencer_ready_snoop_i  (ready_snoop),
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .complete_ready_push_i       (ready_push),
+      .complete_ready_entry_i      (ready_entry),
+      .complete_ready_host_i       (ready_host),
+      .sequencer_ready_snoop_i     (ready_snoop),
       .ready_sequencer_snoop_room_o(snoop_room),
-      .ready_buffer_read_o      (buffer_read),
-      .ready_buffer_address_o   (buffer_read_address),
-      .buffer_ready_data_i      (buffer_read_data),
-      .move_entries_index_o     (move_index),
-      .entries_move_tag_i       (move_tag),
-      .entries_move_opcode_i    (move_opcode),
-      .entries_move_line_i      (move_line),
-      .complete_move_error_i    (move_error),
-      .move_entries_free_o      (move_free),
-      .move_entries_free_entry_o(move_free_entry),
-      .move_entries_free_host_o (move_free_host),
-      .tracker_response_o       (tracker_response_o),
-      .tracker_response_host_o  (tracker_response_host_o),
-      .response_tracker_credit_i(response_tracker_credit_i),
-      .ready_snoop_held_o       (tracker_ingress_snoop_held_o)
+      .ready_buffer_read_o         (buffer_read),
+      .ready_buffer_address_o      (buffer_read_address),
+      .buffer_ready_data_i         (buffer_read_data),
+      .move_entries_index_o        (move_index),
+      .entries_move_tag_i          (move_tag),
+      .entries_move_opcode_i       (move_opcode),
+      .entries_move_line_i         (move_line),
+      .complete_move_error_i       (move_error),
+      .move_entries_free_o         (move_free),
+      .move_entries_free_entry_o   (move_free_entry),
+      .move_entries_free_host_o    (move_free_host),
+      .tracker_response_o          (tracker_response_o),
+      .tracker_response_host_o     (tracker_response_host_o),
+      .response_tracker_credit_i   (response_tracker_credit_i),
+      .ready_snoop_held_o          (tracker_ingress_snoop_held_o)
   );
 
   // channel events, grants of host requests only

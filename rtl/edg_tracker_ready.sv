@@ -63,44 +63,48 @@ module edg_tracker_ready
   // Lists linked through the entries. The second entry of each list is held
   // in its own register, so a pop loads the head without reading the links
   // behind the host pick.
-  logic [ENTRY_W-1:0] next_q[TRACKERS];
-  logic [NUM_HOSTS-1:0][ENTRY_W-1:0] head_q;
-  logic [NUM_HOSTS-1:0][ENTRY_W-1:0] second_q;
-  logic [NUM_HOSTS-1:0][ENTRY_W-1:0] tail_q;
-  logic [NUM_HOSTS-1:0] listed_q;
-  logic [NUM_HOSTS-1:0] deep_q;
+  logic        [  ENTRY_W-1:0]                       next_q           [TRACKERS];
+  logic        [NUM_HOSTS-1:0][         ENTRY_W-1:0] head_q;
+  logic        [NUM_HOSTS-1:0][         ENTRY_W-1:0] second_q;
+  logic        [NUM_HOSTS-1:0][         ENTRY_W-1:0] tail_q;
+  logic        [NUM_HOSTS-1:0]                       listed_q;
+  logic        [NUM_HOSTS-1:0]                       deep_q;
 
   // response order counts
-  logic [NUM_HOSTS-1:0][ORDER_W-1:0] pushed_q;
-  logic [NUM_HOSTS-1:0][ORDER_W-1:0] popped_q;
+  logic        [NUM_HOSTS-1:0][         ORDER_W-1:0] pushed_q;
+  logic        [NUM_HOSTS-1:0][         ORDER_W-1:0] popped_q;
 
   // snoop queues
-  logic [NUM_HOSTS-1:0][SNOOP_COUNT_W-1:0] snoop_count;
-  logic [NUM_HOSTS-1:0] snoop_listed;
-  logic [NUM_HOSTS-1:0] snoop_due;
-  logic [NUM_HOSTS-1:0] snoop_pop;
-  snoop_node_t [NUM_HOSTS-1:0] snoop_head;
+  logic        [NUM_HOSTS-1:0][   SNOOP_COUNT_W-1:0] snoop_count;
+  logic        [NUM_HOSTS-1:0]                       snoop_listed;
+  logic        [NUM_HOSTS-1:0]                       snoop_due;
+  logic        [NUM_HOSTS-1:0]                       snoop_pop;
+  snoop_node_t [NUM_HOSTS-1:0]                       snoop_head;
 
   // list head ages, from a stamp taken as each entry joins its list
-  logic [NUM_HOSTS-1:0][STAMP_W-1:0] head_stamp_q;
-  logic [NUM_HOSTS-1:0][STAMP_W-1:0] head_age;
-  logic [  STAMP_W-1:0]              oldest_age;
-  logic [NUM_HOSTS-1:0]              oldest_d;
-  logic [NUM_HOSTS-1:0]              oldest_q;
+  logic        [NUM_HOSTS-1:0][         STAMP_W-1:0] head_stamp_q;
+  logic        [NUM_HOSTS-1:0][         STAMP_W-1:0] head_age;
+  logic        [NUM_HOSTS-1:0]                       oldest_d;
+  logic        [NUM_HOSTS-1:0]                       oldest_q;
 
   // host pick
-  logic [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] credit_q;
-  logic [NUM_HOSTS-1:0] credit_nonzero_q;
-  logic [NUM_HOSTS-1:0] pick_request;
-  logic [NUM_HOSTS-1:0] pick_grant;
-  logic pick_any;
-  logic pick_snoop;
-  logic pick_valid;
-  logic [ENTRY_W-1:0] pick_entry;
-  logic [HOST_ID_W-1:0] pick_host;
-  snoop_node_t pick_node;
+  logic        [NUM_HOSTS-1:0][STAGING_CREDIT_W-1:0] credit_q;
+  logic        [NUM_HOSTS-1:0]                       credit_nonzero_q;
+  logic        [NUM_HOSTS-1:0]                       pick_request;
+  logic        [NUM_HOSTS-1:0]                       pick_candidates;
+  logic        [NUM_HOSTS-1:0]                       pick_grant;
+  logic        [NUM_HOSTS-1:0]                       pick_turn_q;
+  logic        [NUM_HOSTS-1:0]                       pick_turn_from;
+  logic        [NUM_HOSTS-1:0][       NUM_HOSTS-1:0] pick_ahead;
+  logic        [NUM_HOSTS-1:0]                       pick_turn_next;
+  logic                                              pick_any;
+  logic                                              pick_snoop;
+  logic                                              pick_valid;
+  logic        [  ENTRY_W-1:0]                       pick_entry;
+  logic        [HOST_ID_W-1:0]                       pick_host;
+  snoop_node_t                                       pick_node;
 
-  logic [NUM_HOSTS-1:0] pick_oldest;
+  logic        [NUM_HOSTS-1:0]                       pick_oldest;
 
   // A credit pulse is usable in the cycle it arrives, which shortens the
   // staging loop by one cycle.
@@ -110,17 +114,32 @@ module edg_tracker_ready
   // round robin alone, a host that takes a quarter of a busy channel waited behind hosts with
   // one response each, and its port idled while its responses held their tags in the lists.
   assign pick_oldest = pick_request & (oldest_q | snoop_listed);
+  assign pick_candidates = (pick_oldest != '0) ? pick_oldest : pick_request;
+  assign pick_any = pick_request != '0;
 
-  edg_rr_arbiter #(
-      .WIDTH(NUM_HOSTS)
-  ) u_pick (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .request_i    ((pick_oldest != '0) ? pick_oldest : pick_request),
-      .advance_i    (1'b1),
-      .grant_o      (pick_grant),
-      .grant_valid_o(pick_any)
-  );
+  // Round robin from the host after the one picked last. The hosts ahead of each host in turn
+  // follow from the turn register alone, so a grant is one test of the candidates against them
+  // and takes no carry chain behind the requests.
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      pick_turn_from[h] = 1'b0;
+      for (int unsigned g = 0; g <= h; g++) pick_turn_from[h] = pick_turn_from[h] | pick_turn_q[g];
+    end
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      for (int unsigned g = 0; g < NUM_HOSTS; g++) begin
+        if (g < h) pick_ahead[h][g] = pick_turn_from[g] || !pick_turn_from[h];
+        else if (g > h) pick_ahead[h][g] = pick_turn_from[g] && !pick_turn_from[h];
+        else pick_ahead[h][g] = 1'b0;
+      end
+      pick_grant[h] = pick_candidates[h] && ((pick_candidates & pick_ahead[h]) == '0);
+      pick_turn_next[(h+1)%NUM_HOSTS] = pick_grant[h];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pick_turn_q <= NUM_HOSTS'(1);
+    else if (pick_any) pick_turn_q <= pick_turn_next;
+  end
 
   assign snoop_pop  = pick_grant & snoop_due;
   assign pick_snoop = |snoop_pop;
@@ -168,6 +187,9 @@ module edg_tracker_ready
     localparam int unsigned HOST = h;
 
     logic [PUSH_COUNT_W-1:0] appended;
+    logic appended_any;
+    logic appended_two;
+    logic [ORDER_W-1:0] pushed_next;
     logic [ENTRY_W-1:0] first_entry;
     logic [ENTRY_W-1:0] next_entry;
     logic [ENTRY_W-1:0] last_entry;
@@ -185,20 +207,47 @@ module edg_tracker_ready
 
     assign host_pop[h] = pick_grant[h] && !snoop_due[h];
 
-    // first, second and last entry appended, in port order
+    // First, second and last entry appended, in port order. The list update reads flags for one
+    // and for two appends rather than their count, which keeps an adder off the push path.
     always_comb begin
       appended = '0;
+      appended_any = 1'b0;
+      appended_two = 1'b0;
       first_entry = '0;
       next_entry = '0;
       last_entry = '0;
       for (int unsigned port = 0; port < COMPLETE_PORTS; port++) begin
         if (host_push[h][port]) begin
-          if (appended == '0) first_entry = complete_ready_entry_i[port];
-          if (appended == PUSH_COUNT_W'(1)) next_entry = complete_ready_entry_i[port];
-          last_entry = complete_ready_entry_i[port];
-          appended   = appended + 1'b1;
+          if (!appended_any) first_entry = complete_ready_entry_i[port];
+          if (appended_any && !appended_two) next_entry = complete_ready_entry_i[port];
+          last_entry   = complete_ready_entry_i[port];
+          appended_two = appended_any;
+          appended_any = 1'b1;
         end
+        appended = appended + PUSH_COUNT_W'(host_push[h][port]);
       end
+    end
+
+    // The appends of a cycle are counted late, so they are added to the low bits of the push
+    // count alone. Their carry selects between the high bits and a register that holds them plus
+    // one, which an adder behind the count would otherwise ripple through.
+    if (ORDER_W > PUSH_COUNT_W) begin : g_pushed_split
+      localparam int unsigned HIGH_W = ORDER_W - PUSH_COUNT_W;
+      logic [PUSH_COUNT_W:0] low_sum;
+      logic [HIGH_W-1:0] high_plus_q;
+
+      assign low_sum = {1'b0, pushed_q[h][PUSH_COUNT_W-1:0]} + (PUSH_COUNT_W + 1)'(appended);
+      assign pushed_next = {
+        low_sum[PUSH_COUNT_W] ? high_plus_q : pushed_q[h][ORDER_W-1:PUSH_COUNT_W],
+        low_sum[PUSH_COUNT_W-1:0]
+      };
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) high_plus_q <= HIGH_W'(1);
+        else if (appended_any && low_sum[PUSH_COUNT_W]) high_plus_q <= high_plus_q + 1'b1;
+      end
+    end else begin : g_pushed_whole
+      assign pushed_next = pushed_q[h] + ORDER_W'(appended);
     end
 
     // The third entry is read from the second register alone, so this read
@@ -228,16 +277,15 @@ module edg_tracker_ready
       if (!rst_n) begin
         listed_q[h] <= 1'b0;
         deep_q[h]   <= 1'b0;
-      end else if ((appended != '0) || host_pop[h]) begin
-        listed_q[h] <= (appended != '0) || kept_first_valid;
-        deep_q[h] <= kept_second_valid || (kept_first_valid && (appended != '0)) ||
-            (appended > PUSH_COUNT_W'(1));
+      end else if (appended_any || host_pop[h]) begin
+        listed_q[h] <= appended_any || kept_first_valid;
+        deep_q[h]   <= kept_second_valid || (kept_first_valid && appended_any) || appended_two;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (appended != '0) tail_q[h] <= last_entry;
-      if ((appended != '0) || host_pop[h]) begin
+      if (appended_any) tail_q[h] <= last_entry;
+      if (appended_any || host_pop[h]) begin
         head_q[h] <= kept_first_valid ? kept_first : first_entry;
         if (kept_first_valid) second_q[h] <= kept_second_valid ? kept_second : first_entry;
         else second_q[h] <= next_entry;
@@ -250,7 +298,7 @@ module edg_tracker_ready
         pushed_q[h] <= '0;
         popped_q[h] <= '0;
       end else begin
-        if (appended != '0) pushed_q[h] <= pushed_q[h] + ORDER_W'(appended);
+        if (appended_any) pushed_q[h] <= pushed_next;
         if (host_pop[h]) popped_q[h] <= popped_q[h] + 1'b1;
       end
     end
@@ -258,7 +306,7 @@ module edg_tracker_ready
     // snoop queue, its marks count the responses of this cycle as ahead
     snoop_node_t snoop_push_node;
 
-    assign snoop_push_node.mark   = pushed_q[h] + ORDER_W'(appended);
+    assign snoop_push_node.mark   = pushed_next;
     assign snoop_push_node.entry  = sequencer_ready_snoop_i[h].entry;
     assign snoop_push_node.kind   = sequencer_ready_snoop_i[h].kind;
     assign snoop_push_node.answer = sequencer_ready_snoop_i[h].answer;
@@ -349,14 +397,14 @@ module edg_tracker_ready
     assign head_age[h] = listed_q[h] ? (time_q - head_stamp_q[h]) : '0;
   end
 
-  // oldest head, registered
+  // Oldest head, registered. Each host is compared with every other, side by side, because a
+  // running maximum over the hosts is a chain of compares and selects.
   always_comb begin
-    oldest_age = '0;
     for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      if (head_age[h] > oldest_age) oldest_age = head_age[h];
-    end
-    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
-      oldest_d[h] = listed_q[h] && (head_age[h] == oldest_age);
+      oldest_d[h] = listed_q[h];
+      for (int unsigned g = 0; g < NUM_HOSTS; g++) begin
+        if (g != h && head_age[g] > head_age[h]) oldest_d[h] = 1'b0;
+      end
     end
   end
 

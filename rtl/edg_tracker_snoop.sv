@@ -35,7 +35,7 @@ module edg_tracker_snoop
     output logic                          sequencer_issue_slot_o,
     input  logic                          issue_sequencer_ready_i,
 
-    // data slot of a WB that does not write, read when its CMP moves, known from the host pick
+    // data slot of a WB that does not write, read after its CMP moves, known from the move
     input  logic               ready_sequencer_pick_i,
     input  logic [ENTRY_W-1:0] ready_sequencer_pick_entry_i,
     output logic               sequencer_slot_read_o,
@@ -100,6 +100,41 @@ module edg_tracker_snoop
 
   function automatic entry_vector_t lowest(input entry_vector_t request);
     return request & ~below(request);
+  endfunction
+
+  // the fields that a snoop takes from its entry
+  typedef struct packed {
+    logic data_kind;
+    logic owner;
+    logic owner_slot_valid;
+    logic owner_slot;
+  } push_fields_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [ENTRY_W-1:0] entry;
+    push_fields_t       fields;
+  } push_pick_t;
+
+  // The lowest request is found by a tree of pairs, which carries the entry number and its fields
+  // up with it, so the pick has log2(TRACKERS) levels and no encoder behind it.
+  function automatic push_pick_t first_request(input entry_vector_t request,
+                                               input push_fields_t [TRACKERS-1:0] fields);
+    push_pick_t node[2**ENTRY_W];
+    for (int unsigned e = 0; e < 2 ** ENTRY_W; e++) begin
+      node[e] = '0;
+      node[e].entry = ENTRY_W'(e);
+      if (e < TRACKERS) begin
+        node[e].valid  = request[e];
+        node[e].fields = fields[e];
+      end
+    end
+    for (int unsigned width = 1; width < 2 ** ENTRY_W; width = width * 2) begin
+      for (int unsigned pair = 0; pair + width < 2 ** ENTRY_W; pair = pair + 2 * width) begin
+        if (!node[pair].valid) node[pair] = node[pair+width];
+      end
+    end
+    return node[0];
   endfunction
 
   function automatic logic [ENTRY_W-1:0] encode(input entry_vector_t onehot);
@@ -213,17 +248,17 @@ module edg_tracker_snoop
       .NUM_HOSTS(NUM_HOSTS),
       .TRACKERS (TRACKERS)
   ) u_slots (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .sequencer_slots_grant_i      (grant_hit),
-      .sequencer_slots_plan_i       (plan_hit),
-      .sequencer_slots_plan_need_i  (filter_tracker_plan_i.valid && plan_slot_need),
-      .sequencer_slots_plan_owner_i (filter_tracker_plan_i.owner),
-      .sequencer_slots_owner_i      (owner_q),
-      .sequencer_slots_release_i    (slot_leave),
-      .slots_sequencer_wait_o       (slot_wait),
-      .slots_sequencer_held_o       (slot_held),
-      .slots_sequencer_index_o      (slot_index)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sequencer_slots_grant_i     (grant_hit),
+      .sequencer_slots_plan_i      (plan_hit),
+      .sequencer_slots_plan_need_i (filter_tracker_plan_i.valid && plan_slot_need),
+      .sequencer_slots_plan_owner_i(filter_tracker_plan_i.owner),
+      .sequencer_slots_owner_i     (owner_q),
+      .sequencer_slots_release_i   (slot_leave),
+      .slots_sequencer_wait_o      (slot_wait),
+      .slots_sequencer_held_o      (slot_held),
+      .slots_sequencer_index_o     (slot_index)
   );
 
   // answers clear their hosts, a fatal host counts as answered
@@ -255,47 +290,84 @@ module edg_tracker_snoop
   assign slot_ready = slot_held;
   assign slot_ready_index = slot_index;
 
-  // The release arrives late, behind the issue handshake, so the pick is made over the entries
-  // released before and the entry released now joins it through one compare with those below it.
+  // The release arrives late, behind the issue handshake. The pick is made over the entries
+  // released before, from registers alone, and the entry released now is looked up by its number.
+  // It goes first when none of those lies below it, which is an OR over the entries below its
+  // number rather than a compare behind the pick. Its valid comes last.
+  logic [ENTRY_W-1:0] release_entry;
+  entry_vector_t release_select;
+  entry_vector_t release_below;
+  logic release_owner_valid;
+  logic [HOST_ID_W-1:0] release_owner;
+  logic release_data_kind;
+  logic release_slot_need;
+  logic release_slot_index;
+
+  assign release_entry = hazard_tracker_release_i.entry[ENTRY_W-1:0];
+  assign release_select = decode(1'b1, release_entry);
+  assign release_owner_valid = (release_select & owner_valid_q) != '0;
+  assign release_data_kind = (release_select & data_kind_q) != '0;
+  assign release_slot_need = (release_select & slot_need_q) != '0;
+  assign release_slot_index = (release_select & slot_ready_index) != '0;
+
+  always_comb begin
+    release_owner = '0;
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      release_owner = release_owner | (owner_q[e] & {HOST_ID_W{release_select[e]}});
+      release_below[e] = ENTRY_W'(e) < release_entry;
+    end
+  end
+
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_push
     localparam int unsigned HOST = h;
-    entry_vector_t owned;
     entry_vector_t allowed;
-    entry_vector_t earlier;
-    entry_vector_t earlier_below;
-    entry_vector_t fresh;
-    entry_vector_t pick;
+    push_fields_t [TRACKERS-1:0] fields;
+    push_pick_t earlier;
+    push_fields_t fresh_fields;
+    logic fresh_allowed;
+    logic fresh_owned;
+    logic earlier_below_release;
     logic fresh_first;
-    logic owner;
+    logic push;
 
     always_comb begin
       for (int unsigned e = 0; e < TRACKERS; e++) begin
-        owned[e] = owner_valid_q[e] && owner_q[e] == HOST_ID_W'(HOST);
+        logic owned;
+        owned = owner_valid_q[e] && owner_q[e] == HOST_ID_W'(HOST);
         allowed[e] = to_push_q[h][e] && !(slot_need_q[e] && !slot_ready[e] &&
             owner_q[e] == HOST_ID_W'(HOST));
+        fields[e].data_kind = owned && data_kind_q[e];
+        fields[e].owner = owned;
+        fields[e].owner_slot_valid = owned && slot_need_q[e];
+        fields[e].owner_slot = slot_ready_index[e];
       end
     end
 
-    assign earlier = allowed & released_q;
-    assign earlier_below = below(earlier);
-    assign fresh = allowed & release_hit;
-    assign fresh_first = (fresh & ~earlier_below) != '0;
-    assign pick = fresh_first ? fresh : earlier & ~earlier_below;
+    assign earlier = first_request(allowed & released_q, fields);
+    assign earlier_below_release = (allowed & released_q & release_below) != '0;
 
-    assign push_hit[h] = ready_sequencer_snoop_room_i[h] && !ingress_tracker_fatal_i[h] ? pick :
-        '0;
-    assign owner = (push_hit[h] & owned) != '0;
+    assign fresh_allowed = (release_select & allowed) != '0;
+    assign fresh_owned = release_owner_valid && (release_owner == HOST_ID_W'(HOST));
+    assign fresh_fields.data_kind = fresh_owned && release_data_kind;
+    assign fresh_fields.owner = fresh_owned;
+    assign fresh_fields.owner_slot_valid = fresh_owned && release_slot_need;
+    assign fresh_fields.owner_slot = release_slot_index;
+    assign fresh_first = hazard_tracker_release_i.valid && fresh_allowed && !earlier_below_release;
+
+    assign push = ready_sequencer_snoop_room_i[h] && !ingress_tracker_fatal_i[h] &&
+        ((hazard_tracker_release_i.valid && fresh_allowed) || earlier.valid);
+    assign push_hit[h] = !push ? '0 : fresh_first ? release_select : decode(1'b1, earlier.entry);
 
     always_comb begin
+      push_fields_t picked;
+      picked = fresh_first ? fresh_fields : earlier.fields;
       sequencer_ready_snoop_o[h] = '0;
-      sequencer_ready_snoop_o[h].valid = push_hit[h] != '0;
-      sequencer_ready_snoop_o[h].entry[ENTRY_W-1:0] = encode(push_hit[h]);
-      sequencer_ready_snoop_o[h].kind = ((push_hit[h] & owned & data_kind_q) != '0) ? SNOOP_DATA :
-          SNOOP_INV;
-      sequencer_ready_snoop_o[h].answer.expects_data = owner;
-      sequencer_ready_snoop_o[h].answer.owner_slot_valid = (push_hit[h] & owned & slot_need_q) !=
-          '0;
-      sequencer_ready_snoop_o[h].answer.owner_slot = (push_hit[h] & slot_ready_index) != '0;
+      sequencer_ready_snoop_o[h].valid = push;
+      sequencer_ready_snoop_o[h].entry[ENTRY_W-1:0] = fresh_first ? release_entry : earlier.entry;
+      sequencer_ready_snoop_o[h].kind = picked.data_kind ? SNOOP_DATA : SNOOP_INV;
+      sequencer_ready_snoop_o[h].answer.expects_data = picked.owner;
+      sequencer_ready_snoop_o[h].answer.owner_slot_valid = picked.owner_slot_valid;
+      sequencer_ready_snoop_o[h].answer.owner_slot = picked.owner_slot;
     end
   end
 
@@ -355,8 +427,9 @@ module edg_tracker_snoop
   assign load_poison = (load_pick & poison_next) != '0;
   assign load_done = (load_pick & ~writeback_next & ~poison_next & eviction_q) != '0;
 
-  // The slot read is registered from the host pick, one cycle ahead of the move, to keep the
-  // entry lookup off the issue handshake. An entry's stale flag does not change while it is listed.
+  // The slot read is registered from the move, to keep the entry lookup off the issue handshake
+  // and off the host pick. The stale flag of a moving entry still belongs to its commit, because
+  // the entry is freed only at the end of the move.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_read_q <= 1'b0;
     else slot_read_q <= ready_sequencer_pick_i && stale_q[ready_sequencer_pick_entry_i];
@@ -419,7 +492,6 @@ module edg_tracker_snoop
   logic hazard_quiet_q;
   logic release_direct;
   logic release_quiet;
-  logic [ENTRY_W-1:0] release_entry;
 
   // The flags of the entry in the issue register are taken at its release, because they are
   // final by then (the plan precedes the release) and a lookup by the issue entry would sit in
@@ -434,7 +506,11 @@ module edg_tracker_snoop
     end
   end
 
-  assign strict_hold = (parked_q & strict_q & ~finished_q) != '0;
+  // The hold is registered from the next state of the entries, because an OR over every entry
+  // in front of the issue handshake also delays the release behind it.
+  logic strict_hold_q;
+
+  assign strict_hold = strict_hold_q;
   // An eviction that only completes in the command register makes no memory command, so the
   // issue register's command may pass it, which keeps evictions from taking issue cycles.
   assign tracker_hazard_issue_ready_o = (issue_sequencer_ready_i &&
@@ -481,9 +557,10 @@ module edg_tracker_snoop
   end
 
   // completions without a memory command
-  assign release_entry = hazard_tracker_release_i.entry[ENTRY_W-1:0];
-  assign release_quiet = (release_hit & coherent_q & quiet_q) != '0;
-  assign release_direct = (release_hit & (~coherent_q | direct_q)) != '0;
+  assign release_quiet = hazard_tracker_release_i.valid &&
+      ((release_select & coherent_q & quiet_q) != '0);
+  assign release_direct = hazard_tracker_release_i.valid &&
+      ((release_select & (~coherent_q | direct_q)) != '0);
 
   always_comb begin
     sequencer_ready_quiet_o = '0;
@@ -513,14 +590,50 @@ module edg_tracker_snoop
   // eviction's completion
   logic take_frees_slot;
 
-  assign take_frees_slot  = command_take && (command_done_q || command_kind_q != COMMAND_POISON);
+  assign take_frees_slot = command_take && (command_done_q || command_kind_q != COMMAND_POISON);
   assign slot_leave = (take_frees_slot ? take_hit : '0) | evicted_hit;
+
+  // strict issue state of the entries, a later event of the cycle taking precedence
+  entry_vector_t strict_d;
+  entry_vector_t parked_d;
+  entry_vector_t finished_d;
+
+  always_comb begin
+    strict_d   = strict_q;
+    parked_d   = parked_q;
+    finished_d = finished_q;
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      if (grant_hit[e]) begin
+        strict_d[e]   = arbiter_tracker_grant_i.strict;
+        parked_d[e]   = 1'b0;
+        finished_d[e] = 1'b0;
+      end
+      if (accept_hit[e]) parked_d[e] = 1'b1;
+      // An eviction's poison write is its last command. Its write-back is the last only when
+      // the b is OKAY, so such an eviction stops holding strict issue at its completion.
+      if (load_hit[e]) finished_d[e] = !writeback_next[e] && (!poison_next[e] || eviction_q[e]);
+      if (evicted_hit[e]) finished_d[e] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strict_q <= '0;
+      parked_q <= '0;
+      finished_q <= '0;
+      strict_hold_q <= 1'b0;
+    end else begin
+      strict_q <= strict_d;
+      parked_q <= parked_d;
+      finished_q <= finished_d;
+      strict_hold_q <= (parked_d & strict_d & ~finished_d) != '0;
+    end
+  end
 
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coherent_q <= '0;
-      strict_q <= '0;
       write_q <= '0;
       eviction_q <= '0;
       writeback_op_q <= '0;
@@ -533,20 +646,17 @@ module edg_tracker_snoop
       data_kind_q <= '0;
       slot_need_q <= '0;
       released_q <= '0;
-      parked_q <= '0;
       data_got_q <= '0;
       out_q <= '0;
       writeback_issued_q <= '0;
       poison_issued_q <= '0;
       writeback_failed_q <= '0;
-      finished_q <= '0;
       to_push_q <= '0;
       pending_q <= '0;
     end else begin
       for (int unsigned e = 0; e < TRACKERS; e++) begin
         if (grant_hit[e]) begin
           coherent_q[e] <= arbiter_tracker_grant_i.header.coherent || grant_eviction;
-          strict_q[e] <= arbiter_tracker_grant_i.strict;
           write_q[e] <= grant_write;
           eviction_q[e] <= grant_eviction;
           writeback_op_q[e] <= grant_writeback;
@@ -558,13 +668,11 @@ module edg_tracker_snoop
           owner_valid_q[e] <= 1'b0;
           slot_need_q[e] <= 1'b0;
           released_q[e] <= 1'b0;
-          parked_q[e] <= 1'b0;
           data_got_q[e] <= 1'b0;
           out_q[e] <= 1'b0;
           writeback_issued_q[e] <= 1'b0;
           poison_issued_q[e] <= 1'b0;
           writeback_failed_q[e] <= 1'b0;
-          finished_q[e] <= 1'b0;
         end
         if (plan_hit[e]) begin
           quiet_q[e] <= plan_quiet;
@@ -576,13 +684,9 @@ module edg_tracker_snoop
           slot_need_q[e] <= plan_slot_need;
         end
         if (release_hit[e]) released_q[e] <= 1'b1;
-        if (accept_hit[e]) parked_q[e] <= 1'b1;
         if (data_hit[e]) data_got_q[e] <= 1'b1;
-        // An eviction's poison write is its last command. Its write-back is the last only when
-        // the b is OKAY, so such an eviction stops holding strict issue at its completion.
         if (load_hit[e]) begin
           out_q[e] <= writeback_next[e] || poison_next[e];
-          finished_q[e] <= !writeback_next[e] && (!poison_next[e] || eviction_q[e]);
           if (writeback_next[e]) writeback_issued_q[e] <= 1'b1;
           if (poison_next[e]) poison_issued_q[e] <= 1'b1;
         end
@@ -590,10 +694,7 @@ module edg_tracker_snoop
           out_q[e] <= 1'b0;
           if (complete_sequencer_failed_i) writeback_failed_q[e] <= 1'b1;
         end
-        if (evicted_hit[e]) begin
-          out_q[e] <= 1'b0;
-          finished_q[e] <= 1'b1;
-        end
+        if (evicted_hit[e]) out_q[e] <= 1'b0;
       end
       for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
         entry_vector_t planned;

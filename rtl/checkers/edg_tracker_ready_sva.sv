@@ -19,11 +19,16 @@ module edg_tracker_ready_sva
     input logic   [     NUM_HOSTS-1:0]                    ready_sequencer_snoop_room_o,
     input logic   [     NUM_HOSTS-1:0][SNOOP_COUNT_W-1:0] snoop_count,
 
+    // host pick
+    input logic [NUM_HOSTS-1:0] pick_candidates,
+    input logic [NUM_HOSTS-1:0] pick_grant,
+    input logic [NUM_HOSTS-1:0] pick_turn_q,
+
     // list heads and their ages
-    input logic [NUM_HOSTS-1:0]               listed_q,
-    input logic [NUM_HOSTS-1:0][ENTRY_W-1:0]  head_q,
-    input logic [NUM_HOSTS-1:0][STAMP_W-1:0]  head_stamp_q,
-    input logic [  STAMP_W-1:0]               entry_stamp  [TRACKERS],
+    input logic [NUM_HOSTS-1:0]              listed_q,
+    input logic [NUM_HOSTS-1:0][ENTRY_W-1:0] head_q,
+    input logic [NUM_HOSTS-1:0][STAMP_W-1:0] head_stamp_q,
+    input logic [  STAMP_W-1:0]              entry_stamp [TRACKERS],
 
     // moves
     input logic                        move1_valid_q,
@@ -134,6 +139,29 @@ module edg_tracker_ready_sva
         move1_host_q == HOST_ID_W'(h))) == shadow_count_q[h]);
   end
 
+  // The pick takes the first candidate in turn, starting at the host after the one picked last.
+  logic [NUM_HOSTS-1:0] pick_expected;
+
+  always_comb begin
+    int unsigned turn;
+    turn = 0;
+    for (int unsigned h = 0; h < NUM_HOSTS; h++) begin
+      if (pick_turn_q[h]) turn = h;
+    end
+    pick_expected = '0;
+    for (int k = NUM_HOSTS - 1; k >= 0; k--) begin
+      if (pick_candidates[(turn+unsigned'(k))%NUM_HOSTS]) begin
+        pick_expected = '0;
+        pick_expected[(turn+unsigned'(k))%NUM_HOSTS] = 1'b1;
+      end
+    end
+  end
+
+  a_pick_turn_onehot :
+  assert property ($onehot(pick_turn_q));
+  a_pick_in_turn :
+  assert property (pick_grant == pick_expected);
+
   // moves
   a_one_move :
   assert property (!(move1_valid_q && move1_snoop_q));
@@ -188,6 +216,9 @@ bind edg_tracker_ready edg_tracker_ready_sva #(
     .sequencer_ready_snoop_i     (sequencer_ready_snoop_i),
     .ready_sequencer_snoop_room_o(ready_sequencer_snoop_room_o),
     .snoop_count                 (snoop_count),
+    .pick_candidates             (pick_candidates),
+    .pick_grant                  (pick_grant),
+    .pick_turn_q                 (pick_turn_q),
     .listed_q                    (listed_q),
     .head_q                      (head_q),
     .head_stamp_q                (head_stamp_q),

@@ -347,9 +347,9 @@ module edg_tracker_sva
     a_ready_host_only :
     assert property (ready_push[port] |-> in_range(ready_entry[port]) && !log_q[ready_entry[port]]);
     a_final_once :
-    assert property (final_complete[port].valid |->
-        in_range(final_complete[port].entry[ENTRY_W-1:0]) &&
-        allocated_q[final_complete[port].entry[ENTRY_W-1:0]] &&
+    assert property (final_complete[port].valid |-> in_range(
+        final_complete[port].entry[ENTRY_W-1:0]
+    ) && allocated_q[final_complete[port].entry[ENTRY_W-1:0]] &&
         !completed_q[final_complete[port].entry[ENTRY_W-1:0]]);
   end
 
@@ -601,6 +601,7 @@ module edg_tracker_snoop_sva
     input logic [TRACKERS-1:0] slot_ready,
     input logic [TRACKERS-1:0] slot_ready_index,
     input logic [TRACKERS-1:0] parked,
+    input logic [TRACKERS-1:0] strict,
     input logic [TRACKERS-1:0] finished,
     input logic [TRACKERS-1:0] evicted_hit,
     input logic [TRACKERS-1:0] answered,
@@ -662,9 +663,36 @@ module edg_tracker_snoop_sva
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     localparam int unsigned HOST = h;
-    logic [ENTRY_W-1:0] entry;
+    logic [ ENTRY_W-1:0] entry;
+    logic [TRACKERS-1:0] push_expected;
 
     assign entry = sequencer_ready_snoop_o[h].entry[ENTRY_W-1:0];
+
+    // the lowest released entry that still owes the host its snoop and is not waiting for a slot
+    always_comb begin
+      push_expected = '0;
+      if (ready_sequencer_snoop_room_i[h] && !ingress_tracker_fatal_i[h]) begin
+        for (int e = TRACKERS - 1; e >= 0; e--) begin
+          if (released[e] && to_push[h][e] &&
+              !(slot_need[e] && !slot_ready[e] && owner[e] == HOST_ID_W'(HOST))) begin
+            push_expected = '0;
+            push_expected[e] = 1'b1;
+          end
+        end
+      end
+    end
+
+    a_push_lowest :
+    assert property (push_hit[h] == push_expected);
+    a_push_message :
+    assert property (sequencer_ready_snoop_o[h].valid == (push_hit[h] != '0) &&
+        (!sequencer_ready_snoop_o[h].valid || push_hit[h][entry]));
+    a_push_expects :
+    assert property (sequencer_ready_snoop_o[h].valid |->
+        sequencer_ready_snoop_o[h].answer.expects_data ==
+        (owner_valid[entry] && owner[entry] == HOST_ID_W'(HOST)) &&
+        sequencer_ready_snoop_o[h].answer.owner_slot_valid ==
+        (sequencer_ready_snoop_o[h].answer.expects_data && slot_need[entry]));
 
     // one snoop per entry and host, never two outstanding, only once the commit is released
     a_push_onehot :
@@ -743,6 +771,8 @@ module edg_tracker_snoop_sva
   assert property ($onehot0(load_hit));
   a_strict_hold :
   assert property (strict_hold && !quiet_accept |-> !tracker_hazard_issue_ready_o);
+  a_strict_hold_entries :
+  assert property (strict_hold == ((parked & strict & ~finished) != '0));
   // a commit whose CMP joined the ready list at its release leaves the issue register next
   a_quiet_taken :
   assert property (quiet_accept |-> hazard_tracker_issue_i.valid && tracker_hazard_issue_ready_o &&
@@ -791,6 +821,7 @@ bind edg_tracker_snoop edg_tracker_snoop_sva #(
     .slot_ready                  (slot_ready),
     .slot_ready_index            (slot_ready_index),
     .parked                      (parked_q),
+    .strict                      (strict_q),
     .answered                    (answered),
     .load_hit                    (load_hit),
     .grant_hit                   (grant_hit),

@@ -627,6 +627,8 @@ module tb_edg_tracker_coherent_bench
   snoop_seen_t snoops[$];
   int answer_queue[NUM_HOSTS][$];
   logic [NUM_HOSTS-1:0] answer_hold = '0;
+  logic [NUM_HOSTS-1:0] credit_hold = '0;
+  int credit_owed[NUM_HOSTS];
   int answer_pass[NUM_HOSTS];
   int answer_delay = 3;
   logic [DATA_W-1:0] owner_data[int];
@@ -643,6 +645,13 @@ module tb_edg_tracker_coherent_bench
     end else begin
       credit_q <= '0;
       answer_q <= '0;
+      // a held host keeps the staging credits of its messages and gets them back one a cycle
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (!credit_hold[h] && credit_owed[h] > 0 && !(response.valid && response_host == h)) begin
+          credit_q[h] <= 1'b1;
+          credit_owed[h]--;
+        end
+      end
       owner_transfers_seen += int'(coherent_event.owner_transfers);
       poisoned_seen += int'(coherent_event.poisoned_line);
       if (evicted.valid) begin
@@ -656,7 +665,8 @@ module tb_edg_tracker_coherent_bench
       if (response.valid) begin
         int h;
         h = int'(response_host);
-        credit_q[h] <= 1'b1;
+        if (credit_hold[h]) credit_owed[h]++;
+        else credit_q[h] <= 1'b1;
         if (response.opcode == RSP_SNP_INV || response.opcode == RSP_SNP_DATA) begin
           snoop_seen_t seen;
           seen = '{
@@ -1058,8 +1068,8 @@ module tb_edg_tracker_coherent_bench
         bank_reads.size() == reads_before + 1 && !bank_reads[$].read.owner &&
           bank_reads[$].read.host == HOST_ID_W'(0) &&
           bank_reads[$].read.slot == DATA_SLOT_W'(entries[e].slot) &&
-          bank_reads[$].cycle < entries[e].rsp_cycle,
-        "stale WB: its data slot is read once as its CMP moves");
+          bank_reads[$].cycle == entries[e].rsp_cycle,
+        "stale WB: its data slot is read once, as its CMP goes to staging");
     run_one("EVC", 1, OP_EVC, view_of(LINE_SHARED, 2'b11, -1, 1'b0), 1'b1, 1'b0, 1'b0, e);
     check(entries[e].complete_port == COMPLETE_QUIET, "EVC completes without a command");
     // the latency table: pick to CMP at the port 9 cycles, the grant plus 6 at the ready-list
@@ -1331,8 +1341,63 @@ module tb_edg_tracker_coherent_bench
     cases++;
   endtask
 
+  // A host that returns no staging credit leaves its snoops waiting for room in the sequencer,
+  // so several released commits wait for it at once and leave one a cycle once it has room again,
+  // while further commits are released beside them. Its answers wait until every commit is in,
+  // so no entry of the case is freed and given out again meanwhile.
+  task automatic case_snoop_backlog();
+    localparam int unsigned HELD = 12;
+    localparam int unsigned COMMITS = 20;
+    int e[COMMITS];
+    filter_plan_t planned[COMMITS];
+    int held_messages;
+    int backlog_cycles;
+    backlog_cycles = 0;
+    credit_hold[1] = 1'b1;
+    answer_hold[1] = 1'b1;
+    for (int i = 0; i < COMMITS; i++) begin
+      logic [POOL_LINE_W-1:0] line;
+      if (i == HELD) begin
+        repeat (40) begin
+          @(posedge clk);
+          if ($countones(dut.g_snoop.u_snoop.to_push_q[1] & dut.g_snoop.u_snoop.released_q) > 1)
+            backlog_cycles++;
+        end
+        held_messages = 0;
+        foreach (snoops[k]) begin
+          for (int j = 0; j < HELD; j++) begin
+            if (snoops[k].entry == e[j] && snoops[k].cycle >= entries[e[j]].grant_cycle)
+              held_messages++;
+          end
+        end
+        check(held_messages <= STAGING_DEPTH, $sformatf(
+              "snoop backlog: %0d snoops left for a host without staging credits", held_messages));
+        check(backlog_cycles > 0, "snoop backlog: no two released snoops waited for one host");
+        credit_hold[1] = 1'b0;
+      end
+      line = new_line();
+      memory[line] = random_line_data();
+      memory_poison[line] = 1'b0;
+      commit(0, OP_RDO, line, view_of(LINE_SHARED, 2'b10, -1, 1'b0), 1'b0, 0, e[i], planned[i]);
+      owner_data[e[i]]   = '0;
+      owner_poison[e[i]] = 1'b0;
+    end
+    answer_hold[1] = 1'b0;
+    for (int i = 0; i < COMMITS; i++) wait_finished(e[i], "snoop backlog");
+    for (int i = 0; i < COMMITS; i++) begin
+      command_t want[$];
+      int index[$];
+      table_commands(OP_RDO, planned[i], 1'b1, '0, 1'b0, 1'b0, '0, want);
+      check_snoops($sformatf("snoop backlog, commit %0d", i), e[i], planned[i], '0);
+      check_commands($sformatf("snoop backlog, commit %0d", i), e[i], want, index);
+      entries[e[i]].busy = 1'b0;
+    end
+    cases++;
+  endtask
+
   initial begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
+      credit_owed[h] = 0;
       reserve[h] = TRACKER_COUNT_W'(TRACKERS / (2 * NUM_HOSTS));
       cap[h] = TRACKER_COUNT_W'(TRACKERS);
       next_tag[h] = '0;
@@ -1356,6 +1421,7 @@ module tb_edg_tracker_coherent_bench
     case_strict();
     case_strict_eviction();
     case_evict_reserve();
+    case_snoop_backlog();
 
     wait_cycles(20);
     check(owner_transfers_seen == owner_transfers_model, $sformatf(
@@ -1365,7 +1431,7 @@ module tb_edg_tracker_coherent_bench
           ));
     check($countones(dut.u_entries.pool_q) + int'(dut.u_entries.offer_valid_q) == TRACKERS,
           "every entry free after the coherent cases");
-    check(cases == 11, "every coherent case ran");
+    check(cases == 12, "every coherent case ran");
     $display("%s: %0d cases, %0d snoops, %0d memory commands, %0d checks, %0d errors", build_name,
              cases, snoops.size(), commands.size(), checks, errors);
     finished = 1'b1;
