@@ -40,10 +40,9 @@ module edg_tracker_ready_sva
     input logic      [HOST_LINE_W-1:0] entries_move_line_i,
     input response_t                   tracker_response_o,
 
-    // host pick
+    // first group
     input logic [NUM_HOSTS-1:0] ingress_tracker_tags_short_i,
     input logic [NUM_HOSTS-1:0] pick_request,
-    input logic [NUM_HOSTS-1:0] pick_grant,
     input logic                 group_pause_q
 );
 
@@ -276,6 +275,5 @@ bind edg_tracker_ready edg_tracker_ready_sva #(
     .tracker_response_o          (tracker_response_o),
     .ingress_tracker_tags_short_i(ingress_tracker_tags_short_i),
     .pick_request                (pick_request),
-    .pick_grant                  (pick_grant),
     .group_pause_q               (group_pause_q)
 );
