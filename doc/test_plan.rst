@@ -986,18 +986,22 @@ tasks or comments of the bench.
        failed write-back", "poison eviction", "fatal owner", "WR to a fatal owner's line",
        "lost line read", "lost line written", "failed write-back then poison", "failed
        write-back before a masked write", "WB that lands", "stale WB", "EVC", "owner
-       slots", "owner slot order", "strict issue" against live mode and "eviction reserve"
-       with EVICT_RESERVE 0 and 2, every snoop, memory command and response against the
-       outcome, and every entry free at the end
+       slots", "owner slot order", "strict issue" against live mode, "eviction reserve"
+       with EVICT_RESERVE 0 and 2 and "snoop backlog", in which released snoops wait for
+       one host while later ones are released, every snoop, memory command and response
+       against the outcome, and every entry free at the end
    * - tracker_ready
      - ``tb_edg_tracker_ready``, ``dv/unit/tracker``
      - the formal, small and large builds' entry counts (4, 64 and 192) side by side, each
        with lone snoops on an idle channel, "full rate", "slow staging", "withheld
        credits", in which host 0's snoop queue fills while the other hosts keep moving,
        "oldest first", in which every move must go to a host whose listed head was the
-       oldest in the cycle before when such a host holds a staging credit, and "one host"
-       with snoops between responses of one cycle, every host's responses and snoops against
-       the reference order of the ready list
+       oldest in the cycle before when such a host holds a staging credit, "tags short at
+       random", in which the first group of hosts short of tags or with a snoop listed is
+       picked first and pauses after 8 picks while another host waits, "host 0 short of
+       tags" with host 0 alone in the group, and "one host" with snoops between responses of
+       one cycle, every host's responses and snoops against the reference order of the ready
+       list and every move against the group rule
    * - response
      - ``tb_edg_response``, ``dv/unit/tracker``
      - "full rate" with a quarter of the messages snoops, "throttled", the 129th response
