@@ -68,9 +68,11 @@ module edg_trace_control
   logic           [ALIGN_STAGES-1:0][TIME_W-1:0] time_pipe_q;
   logic           [ALIGN_STAGES-1:0]             armed_pipe_q;
   logic           [ALIGN_STAGES-1:0]             immediate_pipe_q;
-  logic           [ALIGN_STAGES-1:1]             inside_pipe_q;
+  logic           [ALIGN_STAGES-1:2]             inside_pipe_q;
   logic           [      TIME_W-1:0]             window_start_taken;
   logic           [      TIME_W-1:0]             window_end_taken;
+  logic           [      TIME_W-1:0]             window_start_q;
+  logic           [      TIME_W-1:0]             window_end_q;
   logic           [      TIME_W-1:0]             window_offset_q;
   logic           [      TIME_W-1:0]             window_length_q;
   logic                                          window_entered_q;
@@ -154,13 +156,26 @@ module edg_trace_control
     return {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
   endfunction
 
+  // The window bounds are registered beside the time in the first stage and the differences are
+  // formed in the second, so the state decode that picks the bounds stays off the subtractions.
+  // The compare moves one stage on, and the window test still leaves the last stage in step.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_start_q <= '0;
+      window_end_q   <= '0;
+    end else if (track) begin
+      window_start_q <= window_start_taken;
+      window_end_q   <= window_end_taken;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_offset_q <= '0;
       window_length_q <= '0;
     end else if (track) begin
-      window_offset_q <= time_difference(regs_trace_time_i, window_start_taken);
-      window_length_q <= time_difference(window_end_taken, window_start_taken);
+      window_offset_q <= time_difference(time_pipe_q[0], window_start_q);
+      window_length_q <= time_difference(window_end_q, window_start_q);
     end
   end
 
@@ -179,7 +194,7 @@ module edg_trace_control
       armed_pipe_q <= {armed_pipe_q[LAST-1:0], 1'b1} & {ALIGN_STAGES{ingress_armed}};
       immediate_pipe_q <= {immediate_pipe_q[LAST-1:0], arm_immediate} &
           {ALIGN_STAGES{ingress_armed}};
-      inside_pipe_q <= {inside_pipe_q[LAST-1:1], window_offset_q < window_length_q};
+      inside_pipe_q <= {inside_pipe_q[LAST-1:2], window_offset_q < window_length_q};
     end
   end
 
