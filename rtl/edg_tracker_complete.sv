@@ -142,6 +142,16 @@ module edg_tracker_complete
     end
   end
 
+  // The entry lookup takes its index from registers of its own, which load on every cycle, so
+  // they are never merged with the beat registers and carry only the lookup's fan-out. Their
+  // index equals the beat's whenever a beat is valid, and the fields are used only then.
+  logic [1:0][ENTRY_W-1:0] lookup_entry_q;
+
+  always_ff @(posedge clk) begin
+    lookup_entry_q[SIDE_R] <= mem_pool_rid_i[ENTRY_W-1:0];
+    lookup_entry_q[SIDE_B] <= mem_pool_bid_i[ENTRY_W-1:0];
+  end
+
   assign complete_buffer_write_o = beat1_valid_q[SIDE_R] && entries_complete_is_host_i[SIDE_R];
   assign complete_buffer_address_o = beat1_q[SIDE_R].entry;
   assign complete_buffer_data_o.poison = ruser1_q;
@@ -212,7 +222,7 @@ module edg_tracker_complete
   logic  [1:0] second_done2_q;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
-    assign complete_entries_index_o[side] = beat1_q[side].entry;
+    assign complete_entries_index_o[side] = lookup_entry_q[side];
     assign tracker_hazard_complete_o[side].valid = beat1_valid_q[side] && beat_final[side];
     always_comb begin
       tracker_hazard_complete_o[side].entry = '0;
@@ -224,7 +234,7 @@ module edg_tracker_complete
         done2_valid_q[side]  <= 1'b0;
         second_done2_q[side] <= 1'b0;
       end else begin
-        done2_valid_q[side]  <= beat1_valid_q[side] && beat_final[side];
+        done2_valid_q[side] <= beat1_valid_q[side] && beat_final[side];
         second_done2_q[side] <= beat1_valid_q[side] && beat_final[side] &&
             !entries_complete_first_class_i[side] && !entries_complete_is_eviction_i[side];
       end
@@ -270,7 +280,7 @@ module edg_tracker_complete
       quiet2_valid_q  <= 1'b0;
       quiet2_second_q <= 1'b0;
     end else begin
-      quiet2_valid_q  <= ready_quiet && entries_complete_is_host_i[SIDE_QUIET];
+      quiet2_valid_q <= ready_quiet && entries_complete_is_host_i[SIDE_QUIET];
       quiet2_second_q <= ready_quiet && entries_complete_is_host_i[SIDE_QUIET] &&
           !entries_complete_first_class_i[SIDE_QUIET];
     end
@@ -330,7 +340,9 @@ module edg_tracker_complete
   end
 
   // The entry lookup that tells a log command from a host one fills c1, so log read
-  // data is held one more stage and leaves with the entry's release in c2.
+  // data is held one more stage and leaves with the entry's release in c2. Every r beat
+  // loads the stage, to keep the lookup off the enable of the wide data register, and
+  // the data is valid only with the release of a log entry.
   logic [LOG_INDEX_W-1:0] log_index2_q;
   logic [1:0] log_resp2_q;
   logic log_poison2_q;
@@ -339,7 +351,7 @@ module edg_tracker_complete
   logic [1:0] log_write_resp2_q;
 
   always_ff @(posedge clk) begin
-    if (beat1_valid_q[SIDE_R] && !entries_complete_is_host_i[SIDE_R]) begin
+    if (beat1_valid_q[SIDE_R]) begin
       log_index2_q  <= entries_complete_log_index_i[SIDE_R];
       log_resp2_q   <= beat1_q[SIDE_R].resp;
       log_poison2_q <= ruser1_q;
