@@ -117,6 +117,7 @@ set unit_budgets {
     ingress_response_error_o {output 0.50 -0.05 {}}
     ingress_trace_trigger_o {output 0.50 -0.05 {}}
     ingress_tracker_answer_o {output 0.50 -0.05 {}}
+    ingress_tracker_tags_short_o {output 0.50 -0.05 {}}
     ingress_tracker_wdata_o {output 0.65 -0.05 {}}
     pool_host_active_o {output 0.65 -0.05 {}}
     pool_host_read_credit_o {output 0.30 0.05 {}}
@@ -311,6 +312,7 @@ set unit_budgets {
     hazard_tracker_release_i {input 0.65 0.05 {}}
     ingress_tracker_answer_i {input 0.55 0.05 {}}
     ingress_tracker_fatal_i {input 0.50 0.05 {}}
+    ingress_tracker_tags_short_i {input 0.50 0.05 {}}
     ingress_tracker_wdata_i {input 0.35 0.05 {pool_mem_wdata_o pool_mem_wstrb_o pool_mem_wuser_o}}
     log_tracker_wdata_i {input 0.35 0.05 {pool_mem_wdata_o pool_mem_wstrb_o pool_mem_wuser_o}}
     mem_pool_arready_i {input 0.30 0.05 {}}
