@@ -852,7 +852,7 @@ runs raise that limit and a listed run reaches its finish report there as in the
 simulator. A run that prints an error line fails even when the testbench reports
 it passed.
 
-One run is listed.
+Two runs are listed.
 
 .. list-table::
    :header-rows: 1
@@ -871,6 +871,13 @@ One run is listed.
        while shared entries are free, as the Trackers section of the specification
        allows, and the ceiling leaves this out. The entries, the ceiling and the share
        reached are given in ``dv/tests/known_failures.txt``.
+   * - fairness_four_heavy_long_reads
+     - large
+     - ``fairness_four_heavy_long_reads: host [0-9] served [0-9.]+ against a weighted share of [0-9.]+, [-+][0-9.]+%``
+     - At a memory latency of 150 the four hosts of weight 8, held by their 128 tags, need
+       more of a channel's entries than LOG_RESERVE and EVICT_RESERVE leave to the hosts.
+       The entries then bind, their allocation follows no weight, and the hosts of weight 1
+       take what the others lose. The figures are given in ``dv/tests/known_failures.txt``.
 
 Runs outside CI
 ---------------
@@ -1686,7 +1693,11 @@ Runs outside coverage
 The runs named in ``dv/tests/outside_coverage.txt`` measure the figures of the
 documents. Their coverage runs reached no line, branch arm, cover property or
 covergroup bin that the other runs of the same build missed, and together they
-took 18% of the processor time of all coverage runs. They are left out of
+took 18% of the processor time of all coverage runs. The runs of
+fairness_heavy_hosts, fairness_heavy_hosts_reads, fairness_heavy_hosts_long,
+fairness_heavy_hosts_long_reads and fairness_four_heavy_long_reads were added
+to the file later without that measurement, because they run the same task as
+the other fairness runs with other weights and memory latencies. They are left out of
 ``make coverage`` and still run in the simulator under ``make test``, where each
 figure is checked. The runner refuses a line of the file that names no run of
 the test lists. A point that only one of these runs would reach shows as a miss
