@@ -288,6 +288,7 @@ module edg_filter
   logic                               step_advance_f2;
   logic                               step_ends_f2;
   logic                               step_last_set_f2;
+  logic                               step_f2_q;
   filter_plan_t                       plan_f2;
   logic          [   FILTER_WAYS-1:0] qualify_f2;
 
@@ -341,6 +342,7 @@ module edg_filter
   logic          [     HOST_ID_W-1:0] walk_host;
   logic          [ POOL_EXTENT_W-1:0] walk_extent;
   logic          [         SET_W-1:0] walk_set;
+  logic                               walk_last_set;
   hosts_t                             walk_host_bit;
 
   assign walk_host_bit = hosts_t'(1'b1) << walk_host;
@@ -476,6 +478,7 @@ module edg_filter
       .walk_host_o           (walk_host),
       .walk_extent_o         (walk_extent),
       .walk_set_o            (walk_set),
+      .walk_last_set_o       (walk_last_set),
       .filter_arbiter_walk_o (filter_arbiter_walk_o),
       .filter_walk_done_o    (filter_walk_done_o),
       .filter_walk_status_o  (filter_walk_status_o)
@@ -498,12 +501,14 @@ module edg_filter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_f2_q        <= '0;
+      step_f2_q          <= 1'b0;
       hit_f2_q           <= '0;
       forward_f3_f2_q    <= 1'b0;
       forward_write_f2_q <= 1'b0;
       fatal_f2_q         <= '0;
     end else begin
       lookup_f2_q <= lookup_f1;
+      step_f2_q <= step_f1;
       hit_f2_q <= eviction_f1 ? slot_vector_t'(1'b1) << head_slot_f1 : hit_f1;
       forward_f3_f2_q    <= writes_f2 && (step_f1 ? (set_f2 == walk_set) :
           (set_f2 == line_f1[SET_W-1:0]));
@@ -750,8 +755,9 @@ module edg_filter
     end
   end
 
-  assign step_last_set_f2 = lookup_f2_q.valid && lookup_f2_q.kind == OP_KIND_STEP &&
-      (int'(set_f2) == FILTER_SETS - 1);
+  // The step request waits on this, and the arbiter on the request, so the step in F2 and its
+  // last set come from flops of their own.
+  assign step_last_set_f2 = step_f2_q && walk_last_set;
 
   // plan toward the tracker
   always_comb begin

@@ -28,6 +28,7 @@ module edg_filter_walk
     output logic         [    HOST_ID_W-1:0] walk_host_o,
     output logic         [POOL_EXTENT_W-1:0] walk_extent_o,
     output logic         [        SET_W-1:0] walk_set_o,
+    output logic                             walk_last_set_o,
     output walk_slot_t                       filter_arbiter_walk_o,
     output walk_done_t                       filter_walk_done_o,
     output walk_status_t                     filter_walk_status_o
@@ -64,6 +65,7 @@ module edg_filter_walk
   logic                            step_q;
   logic                            ended_q;
   logic        [        SET_W-1:0] set_q;
+  logic                            last_set_q;
   logic                            head_valid;
   logic                            retire;
   logic                            done_now;
@@ -184,6 +186,7 @@ module edg_filter_walk
       step_q            <= 1'b0;
       ended_q           <= 1'b0;
       set_q             <= '0;
+      last_set_q        <= 1'(FILTER_SETS == 1);
       done_q            <= '0;
       for (int unsigned p = 0; p < DEPTH; p++) queue_q[p] <= '0;
     end else begin
@@ -193,12 +196,17 @@ module edg_filter_walk
       for (int unsigned p = 0; p < DEPTH; p++) queue_q[p] <= queue_d[p];
       phase_q <= phase_d;
       step_q  <= walk_step_o;
+      // the last-set flag is kept beside the set, to keep its compare off the step request
       if (phase_q == PHASE_IDLE) begin
-        ended_q <= 1'b0;
-        set_q   <= '0;
+        ended_q    <= 1'b0;
+        set_q      <= '0;
+        last_set_q <= 1'(FILTER_SETS == 1);
       end else begin
         if (step_ends_f2_i) ended_q <= 1'b1;
-        if (step_advance_f2_i) set_q <= set_q + 1'b1;
+        if (step_advance_f2_i) begin
+          set_q      <= set_q + 1'b1;
+          last_set_q <= (set_q + 1'b1) == SET_W'(FILTER_SETS - 1);
+        end
       end
       done_q.valid  <= done_now;
       done_q.reason <= done_now ? queue_q[0].reason : WALK_NONE;
@@ -210,6 +218,7 @@ module edg_filter_walk
   assign walk_host_o                   = queue_q[0].host;
   assign walk_extent_o                 = queue_q[0].extent;
   assign walk_set_o                    = set_q;
+  assign walk_last_set_o               = last_set_q;
 
   assign filter_arbiter_walk_o.walking = phase_q == PHASE_STEP;
   assign filter_arbiter_walk_o.step    = walk_step_o;

@@ -6,6 +6,7 @@ module edg_filter_sva
     parameter  int unsigned WORD_W      = 8,
     parameter  int unsigned WAY_TAG_W   = 24,
     parameter  int unsigned SET_W       = 1,
+    parameter  int unsigned FILTER_SETS = 2,
     localparam int unsigned SLOT_COUNT  = NUM_HOSTS * VICTIM_SLOTS,
     localparam int unsigned SLOT_W      = (SLOT_COUNT > 1) ? $clog2(SLOT_COUNT) : 1,
     localparam int unsigned WAY_W       = (FILTER_WAYS > 1) ? $clog2(FILTER_WAYS) : 1,
@@ -25,6 +26,9 @@ module edg_filter_sva
     input victim_offer_t                    offer,
     input logic                             walk_step,
     input logic                             step_valid_f2,
+    input logic                             step_f2_q,
+    input logic          [       SET_W-1:0] walk_set,
+    input logic                             walk_last_set,
     input logic                             commit_f2,
     input logic          [  SLOT_COUNT-1:0] hit_f2,
     input logic          [WAY_TAG_W+SET_W-1:0] line_f2,
@@ -232,6 +236,12 @@ module edg_filter_sva
   assert property (clearing_q |-> !lookup_f1 && !step_f1);
   a_one_lookup_in_f1 :
   assert property (!(step_f1 && lookup_f1));
+
+  // the step request takes these two flags in place of the lookup register and the set
+  a_step_flag_f2 :
+  assert property (step_f2_q == step_valid_f2);
+  a_last_set_flag :
+  assert property (walk_last_set == (walk_set == SET_W'(FILTER_SETS - 1)));
   a_plan_per_lookup :
   assert property (plan.valid == lookup_f3_q);
   a_plan_entry :
@@ -307,7 +317,8 @@ bind edg_filter edg_filter_sva #(
     .FILTER_WAYS(FILTER_WAYS),
     .WORD_W     ($bits(word_f3_q)),
     .WAY_TAG_W  (WAY_TAG_W),
-    .SET_W      (SET_W)
+    .SET_W      (SET_W),
+    .FILTER_SETS(FILTER_SETS)
 ) u_filter_sva (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -323,6 +334,9 @@ bind edg_filter edg_filter_sva #(
     .offer          (filter_arbiter_evict_o),
     .walk_step      (walk_step),
     .step_valid_f2  (lookup_f2_q.valid && lookup_f2_q.kind == OP_KIND_STEP),
+    .step_f2_q      (step_f2_q),
+    .walk_set       (walk_set),
+    .walk_last_set  (walk_last_set),
     .commit_f2      (lookup_f2_q.valid && lookup_f2_q.kind == OP_KIND_COMMIT),
     .hit_f2         (hit_f2_q),
     .line_f2        (lookup_f2_q.line),
