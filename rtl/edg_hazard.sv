@@ -92,7 +92,9 @@ module edg_hazard
   logic          [               1:0] order_push_both;
   logic                             wake_open;
   logic                             order_turn;
+  logic                             wake_pick;
   logic          [     BURST_W-1:0] wake_burst_q;
+  logic                             burst_full_q;
   logic                             issue_load;
   logic                             wake_pop;
   logic                             order_pop;
@@ -310,10 +312,14 @@ module edg_hazard
   assign order_push_h2 = ready_h2 && !request_h2_coherent_q;
   assign order_push_both = {order_push_h2, plan_h3_valid_q};
   assign issue_load  = !issue_valid_q || tracker_hazard_issue_ready_i;
-  assign order_turn  = order_valid && (wake_burst_q == BURST_W'(WAKE_BURST));
-  assign wake_pop    = issue_load && wake_valid && wake_open && !order_turn;
-  assign order_pop   = issue_load && order_valid && (!wake_valid || !wake_open || order_turn);
-  assign issue_entry = wake_pop ? wake_head : order_head;
+  assign order_turn  = order_valid && burst_full_q;
+
+  // The list to pop is chosen before the issue handshake, which comes late from the tracker, so
+  // the entry released to the tracker does not wait on it. Only the pops and the release's valid do.
+  assign wake_pick   = wake_valid && wake_open && !order_turn;
+  assign wake_pop    = issue_load && wake_pick;
+  assign order_pop   = issue_load && order_valid && !wake_pick;
+  assign issue_entry = wake_pick ? wake_head : order_head;
 
   // strict issue
   // The drain at the start of a capture leaves no live entry in flight, so every woken entry
@@ -376,13 +382,17 @@ module edg_hazard
       .count_o     (order_count)
   );
 
+  // the burst's end has a flop of its own, because both pops wait on it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_burst_q <= '0;
+      burst_full_q <= 1'(WAKE_BURST == 0);
     end else if (order_pop || !order_valid) begin
       wake_burst_q <= '0;
+      burst_full_q <= 1'(WAKE_BURST == 0);
     end else if (wake_pop) begin
       wake_burst_q <= wake_burst_q + 1'b1;
+      burst_full_q <= (wake_burst_q + 1'b1) == BURST_W'(WAKE_BURST);
     end
   end
 

@@ -11,6 +11,7 @@ module edg_hazard_sva
     input logic      [    POOL_LINE_W-1:0]              arbiter_hazard_grant_line_i,
     input logic                                         pipe_match_h1,
     input logic                                         order_turn,
+    input logic      [                2:0]              wake_burst_q,
     input complete_t [ COMPLETE_PORTS-1:0]              tracker_hazard_complete_i,
     input issue_t                                       hazard_tracker_issue_o,
     input logic                                         tracker_hazard_issue_ready_i,
@@ -275,6 +276,11 @@ module edg_hazard_sva
   a_issue_after_strict :
   assert property (@(posedge clk) disable iff (checker_off) !issue_passes_strict);
 
+  // the pops take the burst's end from a flop of its own
+  a_burst_flag :
+  assert property (@(posedge clk) disable iff (checker_off)
+    order_turn == (order_valid && (wake_burst_q == 3'd4)));
+
   a_strict_span_in_list :
   assert property (@(posedge clk) disable iff (checker_off) strict_span_q <= order_count);
 
@@ -418,6 +424,7 @@ bind edg_hazard edg_hazard_sva #(
     .woken_valid_q                (woken_valid_q),
     .woken_entry_q                (woken_entry_q),
     .order_valid                  (order_valid),
+    .wake_burst_q                 (wake_burst_q),
     .order_tail                   (order_tail),
     .plan_h3_valid_q              (plan_h3_valid_q),
     .plan_h3_entry_q              (plan_h3_entry_q),
