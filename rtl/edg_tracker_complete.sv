@@ -118,6 +118,7 @@ module edg_tracker_complete
   // c1, registered beats
   logic [1:0] beat1_valid_q;
   beat_t [1:0] beat1_q;
+  logic [1:0][TRACKERS-1:0] beat1_hit_q;
   logic ruser1_q;
   logic [DATA_W-1:0] rdata1_q;
 
@@ -133,12 +134,14 @@ module edg_tracker_complete
     if (mem_pool_rvalid_i && ready_q) begin
       beat1_q[SIDE_R].entry <= mem_pool_rid_i[ENTRY_W-1:0];
       beat1_q[SIDE_R].resp <= mem_pool_rresp_i;
+      beat1_hit_q[SIDE_R] <= TRACKERS'(1'b1) << mem_pool_rid_i[ENTRY_W-1:0];
       ruser1_q <= mem_pool_ruser_i;
       rdata1_q <= mem_pool_rdata_i;
     end
     if (mem_pool_bvalid_i && ready_q) begin
       beat1_q[SIDE_B].entry <= mem_pool_bid_i[ENTRY_W-1:0];
       beat1_q[SIDE_B].resp  <= mem_pool_bresp_i;
+      beat1_hit_q[SIDE_B] <= TRACKERS'(1'b1) << mem_pool_bid_i[ENTRY_W-1:0];
     end
   end
 
@@ -150,6 +153,16 @@ module edg_tracker_complete
   always_ff @(posedge clk) begin
     lookup_entry_q[SIDE_R] <= mem_pool_rid_i[ENTRY_W-1:0];
     lookup_entry_q[SIDE_B] <= mem_pool_bid_i[ENTRY_W-1:0];
+  end
+
+  // The completions leave for the hazard unit and the arbiter from a copy of the beat's index,
+  // because those readers lie far from the tracker's own. The keep attribute stops synthesis
+  // from joining the copy with beat1_q. The status updates here take the decoded beat1_hit_q.
+  (* keep *) logic [1:0][ENTRY_W-1:0] complete_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (mem_pool_rvalid_i && ready_q) complete_entry_q[SIDE_R] <= mem_pool_rid_i[ENTRY_W-1:0];
+    if (mem_pool_bvalid_i && ready_q) complete_entry_q[SIDE_B] <= mem_pool_bid_i[ENTRY_W-1:0];
   end
 
   assign complete_buffer_write_o = beat1_valid_q[SIDE_R] && entries_complete_is_host_i[SIDE_R];
@@ -189,14 +202,16 @@ module edg_tracker_complete
   assign ready_quiet_entry = sequencer_ready_quiet_i.entry[ENTRY_W-1:0];
 
   for (genvar side = 0; side < 2; side++) begin : g_error_write
-    assign error_write[side] = beat1_valid_q[side] && !failed_q[beat1_q[side].entry];
+    assign error_write[side] = beat1_valid_q[side] && ((failed_q & beat1_hit_q[side]) == '0);
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned side = 0; side < 2; side++) begin
-      if (error_write[side]) error_q[beat1_q[side].entry] <= error_of(beat1_q[side].resp);
+    for (int unsigned e = 0; e < TRACKERS; e++) begin
+      for (int unsigned side = 0; side < 2; side++) begin
+        if (error_write[side] && beat1_hit_q[side][e]) error_q[e] <= error_of(beat1_q[side].resp);
+      end
+      if (ready_quiet && (ready_quiet_entry == ENTRY_W'(e))) error_q[e] <= ERR_NONE;
     end
-    if (ready_quiet) error_q[ready_quiet_entry] <= ERR_NONE;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,9 +219,9 @@ module edg_tracker_complete
       failed_q <= '0;
     end else begin
       for (int unsigned e = 0; e < TRACKERS; e++) begin
-        if (prelim_b && b_failed && beat1_q[SIDE_B].entry == ENTRY_W'(e)) failed_q[e] <= 1'b1;
+        if (prelim_b && b_failed && beat1_hit_q[SIDE_B][e]) failed_q[e] <= 1'b1;
         for (int unsigned side = 0; side < 2; side++) begin
-          if (beat1_valid_q[side] && beat_final[side] && beat1_q[side].entry == ENTRY_W'(e)) begin
+          if (beat1_valid_q[side] && beat_final[side] && beat1_hit_q[side][e]) begin
             failed_q[e] <= 1'b0;
           end
         end
@@ -226,7 +241,7 @@ module edg_tracker_complete
     assign tracker_hazard_complete_o[side].valid = beat1_valid_q[side] && beat_final[side];
     always_comb begin
       tracker_hazard_complete_o[side].entry = '0;
-      tracker_hazard_complete_o[side].entry[ENTRY_W-1:0] = beat1_q[side].entry;
+      tracker_hazard_complete_o[side].entry[ENTRY_W-1:0] = complete_entry_q[side];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

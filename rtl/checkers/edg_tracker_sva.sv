@@ -34,6 +34,7 @@ module edg_tracker_sva
     // completion
     input logic [1:0] complete_valid,
     input logic [1:0][ENTRY_W-1:0] complete_entry,
+    input logic [1:0][TRACKERS-1:0] complete_hit,
     input logic [1:0] log_free,
     input logic [1:0][ENTRY_W-1:0] log_free_entry,
     input logic [COMPLETE_PORTS-1:0] ready_push,
@@ -329,6 +330,14 @@ module edg_tracker_sva
   for (genvar side = 0; side < 2; side++) begin : g_side
     a_complete_index :
     assert property (complete_valid[side] |-> in_range(complete_entry[side]));
+
+    // copies of the beat's index: the decoded one and the one sent to the hazard unit
+    a_complete_hit :
+    assert property (complete_valid[side] |->
+        complete_hit[side] == (TRACKERS'(1'b1) << complete_entry[side]));
+    a_complete_copy :
+    assert property (complete_valid[side] |->
+        final_complete[side].entry[ENTRY_W-1:0] == complete_entry[side]);
     a_log_free :
     assert property (log_free[side] |-> in_range(
         log_free_entry[side]
@@ -530,6 +539,7 @@ bind edg_tracker edg_tracker_sva #(
     .move_entry(move_index),
     .complete_valid(u_complete.beat1_valid_q),
     .complete_entry(complete_index[1:0]),
+    .complete_hit(u_complete.beat1_hit_q),
     .log_free(log_free),
     .log_free_entry(log_free_entry),
     .ready_push(ready_push),
