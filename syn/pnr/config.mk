@@ -38,6 +38,7 @@ export PLACE_DENSITY = $(or $(PNR_DENSITY.$(PNR_UNIT)),0.60)
 # routing moved hold slack by up to 7 ps at BC.
 export HOLD_SLACK_MARGIN = 15
 
-# the reset is timed from clock tree synthesis on
+# the reset is timed from clock tree synthesis on, and hold is repaired once more after it
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timing.tcl
+export POST_CTS_TCL = $(PNR_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
