@@ -32,7 +32,8 @@ cells=$$(awk '$$1 == "cells" {print $$2}' $(SYNTH_DIR)/small/summary.txt 2>/dev/
 if [ -z "$$cells" ]; then \
   echo "synth: small build has no cell count"; failed=1; \
 elif [ $$cells -gt $(SYNTH_PNR_CELL_LIMIT) ]; then \
-  echo "synth: small build has $$cells cells, over the $(SYNTH_PNR_CELL_LIMIT) that the router takes whole"; \
+  echo "synth: the small build has $$cells cells, over the $(SYNTH_PNR_CELL_LIMIT) that the router takes whole, so make pnr lays it out unit by unit"; \
 fi; \
+if [ $$failed -eq 0 ]; then echo "synth: passed, both builds meet the clock"; else echo "synth: FAILED"; fi; \
 exit $$failed
 endef

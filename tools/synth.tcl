@@ -75,11 +75,16 @@ set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
 
 # a unit for layout also gets the stages and the reference of its equivalence check
+#
+# The whole block is built for 90% of the period and timed at the full period.
+# Synthesis spends the time that its estimate of the layout leaves over on area,
+# and that estimate counts on layout to buffer the large fan-outs, which the
+# report before layout leaves unbuffered, so the report needs the margin.
 if {$stages_dir ne ""} {
   write_reference -findings $out_dir/reference_findings.txt $out_dir/reference.v
   synthesize -stages $stages_dir
 } else {
-  synthesize
+  synthesize -period [expr {0.9 * [get_property [get_clocks clk] period]}]
 }
 
 # figures
