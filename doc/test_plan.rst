@@ -1831,7 +1831,7 @@ M66 to M72 were drawn with these commands, in this order:
      - ``ram_enable = 1'b1;`` in the clear of the reverse map becomes ``1'b0``
      - extent_table
    * - M69
-     - ``rtl/edg_filter_walk.sv`` 163
+     - ``rtl/edg_filter_walk.sv`` 165
      - control
      - ``if (kept < DEPTH)`` becomes ``<=`` in the walk queue
      - filter
@@ -1927,4 +1927,4 @@ and at most two may be waived. Four are listed, so the other 66 must be killed.
      - The guard of a write into the walk queue lets the index reach DEPTH, one past the
        last element, and a write past the end of an unpacked array has no effect.
        ``dv/mutants/prove_equivalent.py`` proved it equivalent with eqy on the walk unit at
-       two hosts and two filter sets (PASS, 157 partitions).
+       two hosts and two filter sets (PASS, 159 partitions).
