@@ -205,13 +205,19 @@ module edg_tracker_complete
     assign error_write[side] = beat1_valid_q[side] && ((failed_q & beat1_hit_q[side]) == '0);
   end
 
+  error_e [1:0] beat_code;
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) beat_code[side] = error_of(beat1_q[side].resp);
+  end
+
   always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < TRACKERS; e++) begin
-      for (int unsigned side = 0; side < 2; side++) begin
-        if (error_write[side] && beat1_hit_q[side][e]) error_q[e] <= error_of(beat1_q[side].resp);
+    for (int unsigned side = 0; side < 2; side++) begin
+      for (int unsigned e = 0; e < TRACKERS; e++) begin
+        if (error_write[side] && beat1_hit_q[side][e]) error_q[e] <= beat_code[side];
       end
-      if (ready_quiet && (ready_quiet_entry == ENTRY_W'(e))) error_q[e] <= ERR_NONE;
     end
+    if (ready_quiet) error_q[ready_quiet_entry] <= ERR_NONE;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
